@@ -1,0 +1,805 @@
+Tucuman-RDC interface specification
+===================================
+
+Tucuman-RDC is the read data path of one disk channel. It takes eight 6-bit
+ADC samples per clock and delivers corrected 4,096-byte sectors on a 64-bit
+AXI4-Stream master, with a status sideband, event pulses and an APB4 register
+port. This note gives what is seen at the ports and registers, and every rule
+a testbench needs to predict them. Numbers that appear as names (``L``,
+``SNAP_LAT``) are constants of ``tcr_pkg`` and take the values given here.
+
+Clock and reset
+---------------
+
+The block has one clock, ``clk``, the ADC clock divided by eight, and one
+synchronous active-low reset, ``rst_n``. The APB4 port, ``read_gate``,
+``zone_sel`` and ``m_axis_tready`` are synchronous to ``clk``. The drive
+controller's disk sequencer runs on the channel clock, so there is no
+synchronizer anywhere in the block and none is needed at its ports.
+
+Cycles are numbered by the rising edge that ends them. A value "in cycle n"
+is the value on the port during cycle n, sampled at the edge that ends it.
+
+Reset:
+
+- While ``rst_n`` is low, ``pready`` and ``m_axis_tvalid`` are low in every
+  cycle, including the first, and no port accepts a transfer. Event pulses are
+  low in every reset cycle.
+- Reset ends all activity. Partial sectors are lost, both buffer slots are
+  freed, every counter and register returns to its reset value, and the
+  sequence number restarts at 0.
+- After reset the register unit clears both banks of the zone table, which
+  takes ``ZONE_CLEAR_CYCLES`` (64) cycles. During the clear ``pready`` stays
+  low, so an APB access started in the first cycle after reset completes
+  after the clear. ``STATUS.init_done`` is set when the clear ends.
+- ``ZONE_VALID`` resets to 0, so a ``read_gate`` rise before software has
+  validated a zone gives a zone error (see below).
+- The AXI4-Stream receiver must share the block's reset. A reset in the middle
+  of a packet leaves that packet without ``tlast``, and only a reset of the
+  receiver closes it.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Channel clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``adc_data``
+     - in
+     - 48
+     - Eight ADC samples, two's complement; sample i in bits [6i+5:6i], sample 0 earliest
+   * - ``read_gate``
+     - in
+     - 1
+     - Read gate from the disk sequencer
+   * - ``zone_sel``
+     - in
+     - 4
+     - Zone of the next sector, sampled at each sector start
+   * - ``m_axis_tdata``
+     - out
+     - 64
+     - Corrected user data, user byte 8b+i of beat b in bits [8i+7:8i]
+   * - ``m_axis_tvalid``
+     - out
+     - 1
+     - AXI4-Stream valid
+   * - ``m_axis_tready``
+     - in
+     - 1
+     - AXI4-Stream ready
+   * - ``m_axis_tlast``
+     - out
+     - 1
+     - Last of the 512 beats of a sector
+   * - ``sts_fail``
+     - out
+     - 1
+     - Sector could not be corrected; data is as received for failed interleaves
+   * - ``sts_corrected``
+     - out
+     - 8
+     - Symbols whose value the decoder changed
+   * - ``sts_erasures``
+     - out
+     - 8
+     - Erasures passed to the decoder
+   * - ``sts_seq``
+     - out
+     - 16
+     - Sector sequence number
+   * - ``sts_overrun_before``
+     - out
+     - 1
+     - At least one sector was dropped since the previous delivered sector
+   * - ``evt_sync_found``
+     - out
+     - 1
+     - One-cycle pulse, sync mark found
+   * - ``evt_sync_timeout``
+     - out
+     - 1
+     - One-cycle pulse, no qualification or no mark in time
+   * - ``evt_sector_end``
+     - out
+     - 1
+     - One-cycle pulse, a sector's data field was read whole
+   * - ``evt_abort``
+     - out
+     - 1
+     - One-cycle pulse, a sector was aborted by the read gate
+   * - ``evt_overrun``
+     - out
+     - 1
+     - One-cycle pulse, a sector was dropped because both buffer slots were busy
+   * - ``evt_zone_error``
+     - out
+     - 1
+     - One-cycle pulse, the selected zone is not valid
+   * - ``paddr``
+     - in
+     - 14
+     - APB4 byte address
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``pwdata``
+     - in
+     - 32
+     - APB4 write data
+   * - ``pstrb``
+     - in
+     - 4
+     - APB4 byte strobes
+   * - ``pprot``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``prdata``
+     - out
+     - 32
+     - APB4 read data
+   * - ``pready``
+     - out
+     - 1
+     - APB4 ready
+   * - ``pslverr``
+     - out
+     - 1
+     - APB4 error, valid with ``pready``
+
+The ``sts_*`` signals hold the status of the sector being output from its
+first beat through its ``tlast`` beat. They are undefined when
+``m_axis_tvalid`` is low.
+
+Sector format
+-------------
+
+A sector on the disk is a preamble, a 24-bit sync mark and a data field of
+44,075 channel bits. Sectors read under one gate are separated by a gap of
+64 or more bits of any content.
+
+Bits are written as NRZ levels. A level is +1 or -1, written 1 or 0 as a bit.
+The NRZI form of a sequence has a 1 where the level changes.
+
+Preamble
+   NRZ 1100 repeated (the 2T pattern), starting with 1. Its length is set by
+   the writer; the nominal length is 512 bits.
+
+Sync mark
+   The NRZI pattern ``0xB6CD58`` (binary 1011 0110 1100 1101 0101 1000), sent
+   most significant bit first, following the last preamble level. Every
+   24-bit window that ends inside the mark and starts in the preamble differs
+   from it in at least 10 bits, and so does every window of the preamble.
+
+Data field
+   215 EDC blocks of 205 bits. A block is 40 modulation codewords of 5 bits
+   followed by one EDC parity word of 5 bits. The field's first bit follows the
+   mark's last bit.
+
+User data and symbols
+~~~~~~~~~~~~~~~~~~~~~
+
+The 4,096 user bytes form a bit stream of 32,768 bits, most significant bit
+of each byte first: user bit n is bit 7 - (n mod 8) of byte n div 8. A 32-bit
+pad field follows and holds the CRC-32 of the user bytes, most significant bit
+first (bit 32,768 is CRC bit 31). The CRC is the IEEE 802.3 CRC-32 (reflected
+polynomial 0xEDB88320, initial value 0xFFFFFFFF, final XOR 0xFFFFFFFF), the one
+zlib computes.
+
+The 32,800 bits form 3,280 data symbols of 10 bits. Symbol p holds bits 10p to
+10p + 9, bit 10p being its most significant bit. Symbols 3,277 to 3,279 and the
+two low bits of symbol 3,276 are pad bits.
+
+Reed-Solomon code
+~~~~~~~~~~~~~~~~~
+
+Symbols are elements of GF(2^10) built on the primitive polynomial
+x^10 + x^3 + 1 (0x409), with α = x (the element 2). The code is four
+interleaved shortened RS(860, 820) codes with generator
+g(x) = (x - α^1)(x - α^2)...(x - α^40). It corrects any pattern of e errors and
+s erasures in an interleave with 2e + s ≤ 40.
+
+Data symbol p belongs to interleave p mod 4 at index j = p div 4 (0 to 819).
+Each interleave's 40 check symbols are computed by systematic encoding: with
+m(x) = Σ m_j x^(859 - j) over the 820 data symbols, the check polynomial is
+m(x) mod g(x) = Σ c_k x^(39 - k), and c_k is check index k. On the disk the 160
+check symbols follow the data symbols: disk symbol 3,280 + q is check index
+q div 4 of interleave q mod 4. So disk symbol p (0 to 3,439) is, in its
+interleave, the coefficient of x^(859 - p div 4).
+
+These conventions are those of the Python package galois with
+``GF(2**10, irreducible_poly=0x409)`` and ``ReedSolomon(860, 820, field=...)``
+(first consecutive root 1), which cross-checks the reference model.
+
+Modulation code
+~~~~~~~~~~~~~~~
+
+The 3,440 symbols in disk order form a stream of 34,400 bits, each symbol most
+significant bit first, which is cut into 8,600 nibbles, the first bit of the
+stream being the most significant bit of nibble 0. Nibble v is written as the
+NRZI codeword below, most significant bit first. The 16 codewords are the
+5-bit words with no three consecutive ones that neither start nor end with two
+ones, less 00000, in increasing order. The MTR rule (no three consecutive
+transitions) thus holds across codeword boundaries, and no run without a
+transition is longer than 8 bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Nibble
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+     - 14
+     - 15
+   * - Codeword
+     - 00001
+     - 00010
+     - 00100
+     - 00101
+     - 00110
+     - 01000
+     - 01001
+     - 01010
+     - 01100
+     - 01101
+     - 10000
+     - 10001
+     - 10010
+     - 10100
+     - 10101
+     - 10110
+
+Any other 5-bit word is invalid. It decodes to nibble 0 and makes the symbols
+it reaches erasure candidates.
+
+EDC parity word
+~~~~~~~~~~~~~~~
+
+Block i (0 to 214) holds codewords 40i to 40i + 39, which carry user nibbles
+40i to 40i + 39, that is symbols 16i to 16i + 15. Its 205 bits are numbered 0
+to 204 within the block. The parity word at bits 200 to 204 is the smallest
+codeword, taken as a 5-bit number, for which the block's NRZ bits on even
+positions and the block's NRZ bits on odd positions each have an even number of
+ones. NRZ levels depend on the magnetization before the block, and for each
+starting level and each parity pair at least three codewords qualify. The
+reader checks both parities of every block on its NRZ decisions. A block whose
+check fails is an EDC failure.
+
+Timing recovery
+---------------
+
+Position of each bit
+~~~~~~~~~~~~~~~~~~~~
+
+A read starts in the first cycle r in which ``read_gate`` is high while the
+block is idle. The block is idle after reset and from the end of each flush.
+Samples of the ADC word on the port in cycle r + ``ITR_START_DELAY`` (20) are
+numbered 0 to 7, and earlier and later samples continue the numbering, so the
+sample of lane i in cycle r + 20 + w has index 8w + i.
+
+Bit k of the read (k = 0, 1, 2, ...) is interpolated at position
+p_k = φ_0 + k·ω in sample units, where ω is the zone's ``omega`` field (Q2.24)
+and φ_0 its ``start_phase`` field (Q0.24). Positions are exact Q2.24 sums, so
+p_k carries 24 fraction bits and never rounds. With n = ⌊p_k⌋ and f the top six
+bits of the fraction (the phase, 0 to 63), the bit's sample is
+
+   y_k = sat8((Σ_{t=0..7} h[f][t]·x[n - 3 + t] + 32) >>> 6)
+
+where x[m] is ADC sample m, h the 64 × 8 coefficient table and sat8 saturation
+to -128 to 127. The table is generated by ``scripts/gen_interp_table.py``
+(windowed sinc, each row summing to 256) and is part of this specification. The
+last tap of bit k is sample n + 4. The cycle in which the ADC word holding that
+sample is on the port is the bit's last-tap cycle, c(k) = r + 20 +
+⌊(n + 4) / 8⌋.
+
+ω must lie between 1 and 8/7 (exclusive), so every cycle yields seven or eight
+bits, and the outermost zone's ω, about 1.005, lies well inside. The timing loop
+and zero-phase start are not built yet: in this release φ_0 and ω are fixed for
+the whole read.
+
+Words and the read gate
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Bits are grouped in words of eight: word w holds bits 8w to 8w + 7, lane i
+holding bit 8w + i. The word index counts from the read start and is the same
+in every unit. Each bit carries a gate flag, 1 if ``read_gate`` was high in
+every cycle from r through c(k).
+
+``read_gate`` falling means a cycle f in a read in which it is low. The block
+keeps interpolating through cycle f + ``FLUSH_CYCLES`` (8). It emits every word
+whose eight bits all have c(k) ≤ f + 8, marks the last of them as the read's
+end, and then emits no more words for that read. The block is idle from cycle f + 9. A rise
+during the flush therefore starts a read at f + 9 if ``read_gate`` is high
+then, or later at its next high cycle. The gate may be low for a single cycle,
+but the next read starts no earlier than f + 9.
+
+Sector start and zone snapshot
+------------------------------
+
+A sector start happens at a read start and, for a back-to-back sector, right
+after the data field of the previous sector. Each sector start requests a
+snapshot of one zone, in the request cycle:
+
+- at a read start, cycle r + 1;
+- back-to-back, cycle c(k_last) + ``B2B_REQ_DELAY`` (8), where k_last is the
+  previous sector's last data bit.
+
+In the request cycle the register unit samples ``zone_sel`` and checks
+``ZONE_VALID`` for that zone. If the zone is valid, the zone's four active
+words are copied into the snapshot, which every unit uses for the whole sector,
+within ``SNAP_LAT`` (16) cycles. If the zone has a commit pending, the copy from
+shadow to active is made first, inside the same 16 cycles. If the zone is not
+valid, ``evt_zone_error`` pulses in the request cycle + 1, no snapshot is
+taken, and the block waits for ``read_gate`` to fall: no sector is searched
+until the next read.
+
+``zone_sel`` may change at any time. It is used at the next request only, so a
+change inside a sector takes effect at the next sector.
+
+Units change over to a new snapshot at fixed words, so that results depend
+on the words alone and not on cycles. The sector-start word w_s is word 0 at a
+read start and, back-to-back, the word after the one holding the previous
+sector's last data bit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit fields
+     - At a read start
+     - Back-to-back
+   * - Timing (ω, φ_0)
+     - from bit 0
+     - kept from the read start
+   * - Equalizer
+     - from word 0
+     - from word w_s + ``EQ_SWITCH_WORDS`` (32)
+   * - Detector table (words ready)
+     - from word ``DET_READY_READ`` (16)
+     - from word w_s + ``DET_READY_B2B`` (48)
+
+Before its change-over word a unit keeps the previous sector's fields.
+
+A back-to-back sector keeps the read's ω and bit positions: the channel rate
+cannot change between two sectors under one gate. A zone change under one gate
+changes the equalizer and detector fields but not the rate; a rate change needs
+the gate low and a new rise.
+
+Zone table
+----------
+
+The table holds 16 zones of four 256-bit words in two banks, shadow and
+active. Software writes the shadow bank and commits a zone, which copies its
+four words to the active bank at once. Snapshots read only the active bank.
+
+.. list-table:: Zone word fields (offsets into the 1,024-bit zone; word w holds bits 256w to 256w + 255)
+   :header-rows: 1
+   :widths: 20 12 10 58
+
+   * - Field
+     - Offset
+     - Width
+     - Meaning
+   * - ``omega``
+     - 0
+     - 26
+     - ADC samples per bit, unsigned Q2.24
+   * - ``start_phase``
+     - 26
+     - 24
+     - φ_0, position of bit 0, unsigned Q0.24
+   * - ``kp_acq``, ``ki_acq``, ``kp_trk``, ``ki_trk``
+     - 50, 55, 60, 65
+     - 5 each
+     - Timing loop gain shifts (not used yet)
+   * - ``eq_tap[t]``, t = 0..9
+     - 70 + 10t
+     - 10 each
+     - Equalizer taps, signed Q2.8
+   * - ``eq_gain``
+     - 170
+     - 10
+     - Equalizer gain, unsigned Q2.8
+   * - ``eq_dc``
+     - 180
+     - 8
+     - DC offset added after the gain, signed, output LSBs
+   * - ``slice_thr``
+     - 188
+     - 8
+     - Tentative slicer threshold, unsigned
+   * - ``lms_shift``, ``gain_shift``, ``dc_shift``
+     - 196, 200, 204
+     - 4 each
+     - Adaptation step shifts (not used yet)
+   * - ``track_delay``
+     - 208
+     - 8
+     - Words from qualification to tracking (not used yet)
+   * - ``det_q[m][j]``, m, j = 0..2
+     - 256 + 10(3m + j)
+     - 10 each
+     - Boundary filter coefficients, signed Q3.7
+   * - ``det_thr[c][b]``, c = 0..1, b = 0..4
+     - 346 + 12(5c + b)
+     - 12 each
+     - Boundary thresholds, signed, equalizer output LSBs
+   * - ``resp[i]``, i = 0..4
+     - 466 + 8i
+     - 8 each
+     - Equalized response g_i to an NRZ level, signed, output LSBs
+   * - ``dtab[c]``, c = 0..1
+     - 512 + 32c
+     - 32 each
+     - Decision table of case c
+   * - ``rel_scale[b]``, b = 0..4
+     - 576 + 8b
+     - 8 each
+     - Reliability scale per boundary (not used yet)
+   * - ``rel_shift``
+     - 616
+     - 4
+     - Reliability shift (not used yet)
+
+All other bits are reserved, written as zero and ignored. Per-zone case files
+with the fields for the test channel are generated by
+``scripts/gen_zone_cases.py`` into ``dv/tests/cases``.
+
+Equalizer
+---------
+
+Bit k's equalized sample is
+
+   z_k = sat8(((Σ_{t=0..9} eq_tap[t]·y_{k-t})·eq_gain + 2^15) >>> 16 + eq_dc)
+
+where y_{k-t} for k - t < 0 is 0. Samples before a back-to-back sector start are
+the previous bits of the read. The tentative decision of bit k is +1 if
+z_k > slice_thr, -1 if z_k < -slice_thr, and 0 otherwise. The taps, gain and DC
+offset are fixed for the sector in this release (the adaptive loops are not
+built yet).
+
+Detector
+--------
+
+The detector decides the NRZ level a_k of every bit from z_k, z_{k+1} and
+z_{k+2} and its own four previous decisions. Three boundary filters give
+
+   F_m(k) = Σ_{j=0..2} det_q[m][j]·z_{k+j},  m = 0, 1, 2
+
+in units of 2^-7 output LSB. Boundaries 0 and 1 use filter 0, boundaries 2 and 3
+filter 1, boundary 4 filter 2 (m(b)). The hypothesis h is the 4-bit number
+whose bit i - 1 is the decision of bit k - i (1 for +1), i = 1 to 4, and its
+case is c = bit 0 of h. With s(1) = +1 and s(0) = -1, each hypothesis has the
+thresholds
+
+   T[h][b] = det_thr[c][b]·2^7 + Σ_{j=0..2} det_q[m(b)][j]·Σ_{i=1..4, i+j≤4} resp[i+j]·s(h bit i-1)
+
+Equalized samples after the last word of a read are taken as 0. Comparator b gives y_b = 1 if F_m(b)(k) ≥ T[h][b] and 0 otherwise, and the
+decision is bit y of ``dtab[c]`` with y = {y_4, y_3, y_2, y_1, y_0}, read as 1
+for +1. The hypothesis of bit k is formed from the block's own decisions.
+Before the first decision of a read, the previous decisions are taken as 0
+(level -1).
+
+The reliability of each bit is 15 in this release (hard decisions). The soft
+output is not built yet.
+
+The detector's words are marked not ready from a sector start until its
+threshold table has been expanded from the new snapshot, and sync and framing
+neither qualify nor search them. Decisions of words that are not ready are 0
+(level -1), and later hypotheses use them as such.
+
+Sync and framing
+----------------
+
+States: IDLE, ACQUIRE, SEARCH, DATA and WAIT_GATE_LOW. ``STATUS.sync_state``
+shows the state (0 to 4 in that order).
+
+Qualification
+   In ACQUIRE, the run length counts consecutive bits of ready words whose
+   tentative decision t_k is nonzero and equal to -t_{k-2}. The preamble is
+   qualified at the bit at which the run reaches ``SYNC_QUAL.len``. A bit that
+   breaks the rule sets the run to 0. ACQUIRE lasts at most ``SYNC_ACQ_LIMIT``
+   bits counted from its first bit; if the preamble is not qualified by then,
+   the sector times out.
+
+Search
+   Let q be the qualification bit. The mark is searched at every end bit e with
+   q < e ≤ q + ``SYNC_WINDOW``, so the window's last bit is included. With x_k
+   the NRZI of the decisions (x_k = a_k XOR a_{k-1}), the mark matches at e if
+   x_{e-23} ... x_e differ from ``0xB6CD58`` (x_{e-23} against the most
+   significant bit) in at most 2 bits. Where several end bits of one word
+   match, the one with the fewest differences is taken, then the earliest. If
+   no end bit in the window matches, the sector times out at bit q + window.
+
+Data
+   The first data bit is D = e + 1, and the field is bits D to D + 44,074.
+   ``SYNC_POS`` shows D, and ``evt_sync_found`` pulses once per mark found.
+   When the last data bit has been framed, ``evt_sector_end`` pulses and the
+   state returns to ACQUIRE for a back-to-back sector.
+
+Sector end and abort
+   A sector is aborted if any bit of its data field has its gate flag at 0,
+   that is if ``read_gate`` fell in or before the last-tap cycle of the last
+   data bit. ``evt_abort`` pulses, nothing of that sector is output, its
+   buffer slot is freed, and the state goes to WAIT_GATE_LOW. A gate that falls
+   after the last data bit's last-tap cycle ends the read normally: the sector
+   is output, and ACQUIRE or SEARCH ends without an event.
+
+Timeout
+   ``evt_sync_timeout`` pulses once and the state goes to WAIT_GATE_LOW, where
+   it stays, whatever the data, until the read ends. No search is made over the
+   missed sector or any later one under the same gate.
+
+The read's end returns every state to IDLE. A read that ends in ACQUIRE or
+SEARCH gives no event.
+
+Modulation decoder
+------------------
+
+The field's bits are converted to NRZI with the mark's last decision as the
+previous level, cut into 5-bit codewords, decoded with the table above, and
+every 41st codeword is removed as the EDC parity word after the block check.
+Nibbles form the symbols in disk order. Symbols reach the RS decoder at most one
+per cycle. Erasure marking is not built yet: the erasure lists are empty.
+
+Reed-Solomon decoder and output
+-------------------------------
+
+Buffer slots
+~~~~~~~~~~~~
+
+The decoder owns two buffer slots of 4,096 bytes. When a mark is found (the
+cycle of ``evt_sync_found``) the sector takes a free slot. A slot is busy from
+that cycle through the cycle in which the ``tlast`` beat of its sector is
+accepted, or through the sector's abort. If both slots are busy, the sector is
+dropped whole: ``evt_overrun`` pulses in the same cycle as ``evt_sync_found``,
+``CNT_OVERRUN`` counts it, none of its data is output, and the next sector that
+gets a slot has ``sts_overrun_before`` set. A slot freed by a ``tlast``
+acceptance in the cycle of a mark is still busy in that cycle.
+
+The sequence number counts every mark found since reset, from 0, modulo 2^16.
+A sector's ``sts_seq`` is the count at its mark, so dropped sectors leave a gap.
+
+Decoding
+~~~~~~~~
+
+Syndromes of the four interleaves are computed as the symbols arrive. The
+correction engine is not built yet: in this release a sector with any nonzero
+syndrome is output as received with ``sts_fail`` set. After the syndromes, the
+CRC-32 of the slot's 4,096 bytes is compared with the pad field as received (or
+corrected), and a mismatch sets ``sts_fail``. ``sts_corrected`` and
+``sts_erasures`` are 0 in this release.
+
+Latency
+~~~~~~~
+
+The first beat of a sector whose data field ends at bit k_last is presented
+(``m_axis_tvalid`` high with beat 0) in cycle c(k_last) + L, with
+L = ``LATENCY_L`` = 1,344, whatever the error pattern, and with its status. If
+the previous sector is still being output in that cycle, the first beat follows
+in the cycle after the previous sector's ``tlast`` beat is accepted. The 512
+beats go out at one per cycle while ``m_axis_tready`` is high. AXI4-Stream rules
+hold: once ``m_axis_tvalid`` is high, it and ``m_axis_tdata``, ``m_axis_tlast``
+and ``sts_*`` stay unchanged until the beat is accepted.
+
+Registers
+---------
+
+All registers are 32 bits at word addresses. Reserved bits read as 0 and
+ignore writes. ``pstrb`` selects the bytes written in RW registers and in the
+zone shadow window; the counters and W1C, W1S registers act on the full write.
+``pslverr`` is set with ``pready`` for an access to an undefined address, a
+write to the active zone window, and a write to the shadow words of a zone
+whose commit is pending. An access with ``pslverr`` changes nothing. A write to
+a read-only register with no other action is ignored without error.
+``pprot`` is ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x54435244
+     - Block identifier
+   * - 0x004
+     - ``STATUS``
+     - RO
+     - 0x0
+     - [0] ``init_done``, [3:1] ``sync_state``
+   * - 0x008
+     - ``EVT_STICKY``
+     - W1C
+     - 0x0
+     - Sticky events: [0] sync found, [1] sync timeout, [2] sector end, [3] abort, [4] overrun, [5] zone error
+   * - 0x010
+     - ``ZONE_VALID``
+     - RW
+     - 0x0
+     - [15:0] one bit per zone
+   * - 0x014
+     - ``ZONE_COMMIT``
+     - W1S
+     - 0x0
+     - [15:0] write 1 to commit a zone; reads the pending bits
+   * - 0x020
+     - ``SYNC_QUAL``
+     - RW
+     - 0x30
+     - [7:0] ``len``, qualification run in bits
+   * - 0x024
+     - ``SYNC_ACQ_LIMIT``
+     - RW
+     - 0x800
+     - [15:0] bits
+   * - 0x028
+     - ``SYNC_WINDOW``
+     - RW
+     - 0x200
+     - [15:0] bits
+   * - 0x02C
+     - ``ERASE_CFG``
+     - RW
+     - 0x2826
+     - [3:0] ``thr_edc``, [7:4] ``thr_low``, [13:8] ``cap`` (above 40 acts as 40); not used yet
+   * - 0x030
+     - ``LOOP_CFG``
+     - RW
+     - 0x0
+     - [0] freeze timing, [1] freeze gain, [2] freeze DC, [3] freeze LMS; not used yet
+   * - 0x040
+     - ``SYNC_POS``
+     - RO
+     - 0x0
+     - [26:0] D of the last mark found
+   * - 0x080
+     - ``CNT_CORRECTED``
+     - RC
+     - 0x0
+     - Corrected symbols
+   * - 0x084
+     - ``CNT_ERASURES``
+     - RC
+     - 0x0
+     - Erasures passed to the decoder
+   * - 0x088
+     - ``CNT_FAILED``
+     - RC
+     - 0x0
+     - Delivered sectors with ``sts_fail``
+   * - 0x08C
+     - ``CNT_DELIVERED``
+     - RC
+     - 0x0
+     - Delivered sectors
+   * - 0x090
+     - ``CNT_TIMEOUT``
+     - RC
+     - 0x0
+     - Sync timeouts
+   * - 0x094
+     - ``CNT_OVERRUN``
+     - RC
+     - 0x0
+     - Dropped sectors
+   * - 0x098
+     - ``CNT_ABORT``
+     - RC
+     - 0x0
+     - Aborted sectors
+   * - 0x1000 to 0x17FC
+     - ``ZONE_SHADOW``
+     - RW
+     - 0x0
+     - Zone z, word w, bits [32d+31:32d] at 0x1000 + 0x80z + 0x20w + 4d
+   * - 0x1800 to 0x1FFC
+     - ``ZONE_ACTIVE``
+     - RO
+     - 0x0
+     - Active bank, same layout at 0x1800
+
+Counters (RC) are 32 bits and saturate at 0xFFFFFFFF. A write of any value
+clears a counter. Counters of delivered sectors, failed sectors, corrected
+symbols and erasures are updated in the cycle after a sector's ``tlast`` beat is
+accepted; sync timeouts, overruns and aborts in the cycle after their event
+pulse. Where a clearing write completes in the same cycle as an update, the
+counter ends at the update's amount, so no event is lost.
+
+``EVT_STICKY`` bits are set in the cycle after the event pulse. A W1C write that
+meets a new event in the same cycle leaves the bit set.
+
+Zone table access
+~~~~~~~~~~~~~~~~~
+
+APB accesses to the zone windows insert wait states. A write is a
+read-modify-write of the 256-bit shadow word. The zone table serves, in order of
+priority, the post-reset clear, snapshot requests with their commit copy, commit
+copies, then APB accesses. An APB access waits with ``pready`` low while a
+higher-priority operation runs. A snapshot is never delayed by an APB access.
+
+A commit (``ZONE_COMMIT`` bit z written 1) sets zone z pending. A pending zone
+that is not in use is copied to the active bank at once, within 16 cycles unless
+a snapshot intervenes, and its pending bit clears when the copy ends. The zone in
+use is the zone of the latest snapshot while a read is active. A pending zone in
+use is copied at the next sector start that selects it, before that snapshot, or
+at once when it stops being in use. While zone z is pending, a write to its
+shadow words gets ``pslverr`` and is dropped, so an update is never applied half
+done. Software polls ``ZONE_COMMIT`` until the bit clears before writing that
+zone again. Writing 1 to a pending zone's bit has no further effect.
+
+A ``ZONE_VALID`` write takes effect for snapshots requested after its access
+cycle.
+
+Errors and mode changes
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - ``read_gate`` rises, valid zone
+     - Snapshot, bits from r + 20, ACQUIRE
+   * - ``read_gate`` rises, invalid zone
+     - ``evt_zone_error``, no sector until the next read
+   * - No qualification within ``SYNC_ACQ_LIMIT``
+     - ``evt_sync_timeout``, counter, wait for the read to end
+   * - No mark within ``SYNC_WINDOW`` after qualification
+     - ``evt_sync_timeout``, counter, wait for the read to end
+   * - Mark ends on the window's last bit
+     - Accepted
+   * - Gate falls before the data field
+     - Read ends after the flush, no event
+   * - Gate falls in or before the last data bit's last-tap cycle
+     - ``evt_abort``, counter, slot freed, nothing output
+   * - Gate falls after the last data bit's last-tap cycle
+     - Sector completes and is output at L
+   * - ``zone_sel`` changes inside a sector
+     - Used from the next sector start
+   * - Zone switch between back-to-back sectors
+     - Each sector uses its own zone's snapshot, rate unchanged
+   * - Invalid zone at a back-to-back sector start
+     - ``evt_zone_error``, no search until the next read
+   * - Commit to the zone in use
+     - Applied at the next sector start that selects it, or when it is no longer in use
+   * - Both slots busy at a mark
+     - Sector dropped, ``evt_overrun``, counter, next accepted sector has ``sts_overrun_before``
+   * - ``m_axis_tready`` low
+     - Output stalls; decoding goes on into the other slot
+   * - Nonzero syndrome or CRC mismatch
+     - ``sts_fail``, data as received, counter
+   * - Reset in mid-traffic
+     - Everything idle, ``m_axis_tvalid`` low in every reset cycle, zone table cleared again

@@ -1,0 +1,96 @@
+#ifndef TCR_MODEL_H
+#define TCR_MODEL_H
+
+/*
+ * Functions of the C reference model imported by the testbench over DPI.
+ * tcr_chan_* write sectors and render the ADC stream; tcr_twin_* predict the
+ * block's outputs from what is driven on its ports.
+ */
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* WRITER AND CHANNEL */
+
+/* Empty track, new random stream. */
+void tcr_chan_reset(int seed);
+
+/* Lorentzian channel: snr_db of 100 or more turns the noise off. density is
+   PW50 over the bit period. fe_gain scales the read-back signal and fe_dc is
+   added before the ADC, in ADC LSBs. */
+void tcr_chan_set_channel(double snr_db, double density, double fe_gain, double fe_dc);
+
+/* Nominal ADC samples per bit and the bit rate's offset from it in ppm. */
+void tcr_chan_set_rate(double omega, double ppm);
+
+/* Append random NRZ bits; returns the track bit index of the first one. */
+long long tcr_chan_add_gap(int bits);
+
+/* Append preamble, mark and data field of a sector with user data drawn from
+   data_seed; returns the sector id, counting from 0. */
+int tcr_chan_add_sector(int preamble_bits, int data_seed);
+
+/* Faults applied to an added sector before it is rendered. */
+void tcr_chan_corrupt_symbol(int sector, int p, int xor_value); /* disk symbol p */
+void tcr_chan_corrupt_mark(int sector, int bits);               /* flip NRZI bits */
+void tcr_chan_set_codeword(int sector, int index, int word);    /* raw 5-bit word */
+
+/* Fix the track: bit 0's centre lies at absolute ADC sample first_bit_sample.
+   Absolute sample m is lane m mod 8 of ADC word m div 8. */
+void tcr_chan_render(double first_bit_sample);
+
+/* ADC word at absolute word index, sample i in bits [6i+5:6i]. */
+long long tcr_chan_adc_word(long long word);
+
+/* Track bit index of a sector's landmark: 0 first preamble bit, 1 first mark
+   bit, 2 first data bit, 3 last data bit. */
+long long tcr_chan_sector_bit(int sector, int which);
+
+/* Absolute ADC sample position of a track bit's centre. */
+double tcr_chan_bit_sample(long long track_bit);
+
+/* Written user byte i (0 to 4,095), CRC and disk symbol p (0 to 3,439). */
+int tcr_chan_user_byte(int sector, int i);
+unsigned int tcr_chan_crc(int sector);
+int tcr_chan_disk_symbol(int sector, int p);
+
+/* BIT-EXACT TWIN */
+
+/* Back to the state after reset. */
+void tcr_twin_reset(void);
+
+/* One clock cycle of port activity, given as seen in the cycle: rst_n, the ADC
+   word, read_gate, zone_sel, an APB write that completes in this cycle
+   (apb_write set, with its address, data and strobes, and pslverr as seen),
+   whether a tlast beat is accepted in this cycle, and whether evt_sync_found
+   is high in this cycle (slot ownership is decided in that cycle). */
+void tcr_twin_cycle(int rst_n, long long adc_word, int read_gate, int zone_sel, int apb_write,
+                    int paddr, unsigned int pwdata, int pstrb, int pslverr, int tlast_accepted,
+                    int sync_found_seen);
+
+/* Predicted sectors, oldest first. pending gives how many are ready; pop
+   removes the oldest. A sector is ready once its data field has been framed. */
+int tcr_twin_pending(void);
+void tcr_twin_pop(void);
+long long tcr_twin_first_beat_cycle(void); /* earliest cycle, c(k_last) + L */
+int tcr_twin_byte(int i);                  /* predicted output byte i */
+int tcr_twin_fail(void);
+int tcr_twin_corrected(void);
+int tcr_twin_erasures(void);
+int tcr_twin_seq(void);
+int tcr_twin_overrun_before(void);
+long long tcr_twin_first_bit(void); /* D, bit index of the read */
+
+/* Events predicted for a cycle, counted so far: 0 sync found, 1 sync timeout,
+   2 sector end, 3 abort, 4 overrun, 5 zone error. */
+int tcr_twin_event_count(int kind);
+
+/* Cycle numbering: the twin counts calls of tcr_twin_cycle from 0. */
+long long tcr_twin_cycle_count(void);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
