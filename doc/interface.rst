@@ -324,6 +324,27 @@ bits, and the outermost zone's ω, about 1.005, lies well inside. The timing loo
 and zero-phase start are not built yet: in this release φ_0 and ω are fixed for
 the whole read.
 
+Rules for the timing loop
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The timing loop is not built yet. When it is, these rules bind it:
+
+- The step from one bit to the next, integrator and proportional correction
+  together, is clamped to at least 1 and less than 8/7 ADC samples, so that no
+  cycle can hold a ninth bit or fewer than seven. Clamping the integrator alone
+  is not enough, because a proportional correction can add a ninth bit.
+- A zero-phase start moves the NCO only forward, by less than one bit, so no
+  bit is emitted twice.
+- After every sector start, back-to-back starts included, the timing, gain and
+  DC loops hold until the 2T preamble is detected in the samples. The
+  zero-phase start then runs again. A back-to-back start keeps the loop's
+  frequency but not its phase, because the next sector may have been written at
+  another time.
+- The gain, DC and LMS errors and the tracking phase detector use the full
+  response ``resp`` g0 to g4 of the zone, applied to the detector's decisions
+  delayed to line up with the samples, and never the ternary slicer alone. The
+  slicer's levels (-2, 0, +2 units) hold only on the preamble.
+
 Words and the read gate
 ~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -500,7 +521,8 @@ thresholds
 
    T[h][b] = det_thr[c][b]·2^7 + Σ_{j=0..2} det_q[m(b)][j]·Σ_{i=1..4, i+j≤4} resp[i+j]·s(h bit i-1)
 
-Equalized samples after the last word of a read are taken as 0. Comparator b gives y_b = 1 if F_m(b)(k) ≥ T[h][b] and 0 otherwise, and the
+Equalized samples after the last word of a read are taken as 0. Comparator b
+gives y_b = 1 if F_m(b)(k) ≥ T[h][b] and 0 otherwise, and the
 decision is bit y of ``dtab[c]`` with y = {y_4, y_3, y_2, y_1, y_0}, read as 1
 for +1. The hypothesis of bit k is formed from the block's own decisions.
 Before the first decision of a read, the previous decisions are taken as 0
@@ -615,6 +637,7 @@ All registers are 32 bits at word addresses. Reserved bits read as 0 and
 ignore writes. ``pstrb`` selects the bytes written in RW registers and in the
 zone shadow window; the counters and W1C, W1S registers act on the full write.
 ``pslverr`` is set with ``pready`` for an access to an undefined address, a
+access whose ``paddr[1:0]`` is not 0, a
 write to the active zone window, and a write to the shadow words of a zone
 whose commit is pending. An access with ``pslverr`` changes nothing. A write to
 a read-only register with no other action is ignored without error.
@@ -686,37 +709,37 @@ a read-only register with no other action is ignored without error.
      - [26:0] D of the last mark found
    * - 0x080
      - ``CNT_CORRECTED``
-     - RC
+     - WC
      - 0x0
      - Corrected symbols
    * - 0x084
      - ``CNT_ERASURES``
-     - RC
+     - WC
      - 0x0
      - Erasures passed to the decoder
    * - 0x088
      - ``CNT_FAILED``
-     - RC
+     - WC
      - 0x0
      - Delivered sectors with ``sts_fail``
    * - 0x08C
      - ``CNT_DELIVERED``
-     - RC
+     - WC
      - 0x0
      - Delivered sectors
    * - 0x090
      - ``CNT_TIMEOUT``
-     - RC
+     - WC
      - 0x0
      - Sync timeouts
    * - 0x094
      - ``CNT_OVERRUN``
-     - RC
+     - WC
      - 0x0
      - Dropped sectors
    * - 0x098
      - ``CNT_ABORT``
-     - RC
+     - WC
      - 0x0
      - Aborted sectors
    * - 0x1000 to 0x17FC
@@ -730,8 +753,8 @@ a read-only register with no other action is ignored without error.
      - 0x0
      - Active bank, same layout at 0x1800
 
-Counters (RC) are 32 bits and saturate at 0xFFFFFFFF. A write of any value
-clears a counter. Counters of delivered sectors, failed sectors, corrected
+Counters (WC) are 32 bits and saturate at 0xFFFFFFFF. Reads do not change
+them, and a write of any value clears a counter. Counters of delivered sectors, failed sectors, corrected
 symbols and erasures are updated in the cycle after a sector's ``tlast`` beat is
 accepted; sync timeouts, overruns and aborts in the cycle after their event
 pulse. Where a clearing write completes in the same cycle as an update, the
@@ -750,8 +773,10 @@ copies, then APB accesses. An APB access waits with ``pready`` low while a
 higher-priority operation runs. A snapshot is never delayed by an APB access.
 
 A commit (``ZONE_COMMIT`` bit z written 1) sets zone z pending. A pending zone
-that is not in use is copied to the active bank at once, within 16 cycles unless
-a snapshot intervenes, and its pending bit clears when the copy ends. The zone in
+that is not in use is copied to the active bank at once, and its pending bit
+clears when the copy ends. A copy takes 6 cycles, and zones committed together
+are copied one after another, so a commit of all 16 zones ends within 96
+cycles unless snapshots intervene. The zone in
 use is the zone of the latest snapshot while a read is active. A pending zone in
 use is copied at the next sector start that selects it, before that snapshot, or
 at once when it stops being in use. While zone z is pending, a write to its

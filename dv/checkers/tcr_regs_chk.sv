@@ -1,0 +1,171 @@
+// Bound checker for the register unit and its zone table.
+module tcr_regs_chk
+  import tcr_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    // APB4
+    input logic [APB_ADDR_W-1:0] paddr,
+    input logic                  psel,
+    input logic                  penable,
+    input logic                  pwrite,
+    input logic [APB_DATA_W-1:0] pwdata,
+    input logic                  pready,
+    input logic                  pslverr,
+    // snapshot
+    input logic                  snap_req,
+    input logic                  snap_ready,
+    input logic                  snap_error,
+    input logic [    ZONE_W-1:0] zone_sel,
+    input logic [     ZONES-1:0] zone_valid,
+    // zone table engine
+    input logic                  init_done,
+    input logic [     ZONES-1:0] pending,
+    input logic                  copy_end,
+    input logic                  snap_end,
+    input logic [    ZONE_W-1:0] op_zone,
+    input logic                  snap_wait,
+    input logic [     ZONES-1:0] copy_eligible,
+    input logic                  apb_start,
+    input logic                  apb_busy,
+    input logic                  transfer_busy,
+    input logic                  shadow_ce,
+    input logic                  shadow_we,
+    input logic                  active_ce,
+    input logic                  active_we
+);
+
+  logic selected_valid;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  assign selected_valid = zone_valid[zone_sel];
+
+  // APB
+  a_pready_in_reset :
+  assert property (!rst_n |-> !pready)
+  else $error("pready high in reset");
+
+  a_pready_in_clear :
+  assert property (!init_done |-> !pready)
+  else $error("pready high during the zone table clear");
+
+  a_slverr_with_ready :
+  assert property (pslverr |-> pready)
+  else $error("pslverr without pready");
+
+  a_ready_in_access :
+  assert property (pready |-> psel && penable)
+  else $error("pready outside an access phase");
+
+  a_setup_then_access :
+  assert property (disable iff (!rst_n) psel && !penable |=> psel && penable)
+  else $error("APB setup phase not followed by an access phase");
+
+  a_access_held :
+  assert property (disable iff (!rst_n) psel && penable && !pready |=> psel && penable && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ))
+  else $error("APB access changed before completion");
+
+  // SNAPSHOT
+  // A newer request supersedes one still waiting for its snapshot.
+  a_snap_in_time :
+  assert property (disable iff (!rst_n) snap_req && selected_valid |-> ##[1:SNAP_LAT] (snap_ready || snap_req))
+  else $error("snapshot not ready within SNAP_LAT cycles of its request");
+
+  a_snap_ready_drops :
+  assert property (disable iff (!rst_n) snap_req |=> !snap_ready)
+  else $error("snapshot ready kept across a request");
+
+  a_snap_ready_holds :
+  assert property (disable iff (!rst_n) snap_ready && !snap_req |=> snap_ready)
+  else $error("snapshot ready fell without a request");
+
+  a_snap_ready_source :
+  assert property (disable iff (!rst_n) !snap_ready ##1 snap_ready |-> $past(snap_end))
+  else $error("snapshot ready rose without a completed transfer");
+
+  a_zone_error :
+  assert property (disable iff (!rst_n) snap_req && !selected_valid |=> snap_error && !snap_ready)
+  else $error("invalid zone without a zone error");
+
+  a_zone_error_source :
+  assert property (disable iff (!rst_n) $past(
+      rst_n
+  ) && snap_error |-> $past(
+      snap_req
+  ) && !$past(
+      selected_valid
+  ))
+  else $error("zone error without an invalid request");
+
+  // ZONE TABLE OWNERSHIP
+  a_apb_exclusive :
+  assert property (apb_busy |-> !transfer_busy && init_done)
+  else $error("APB access to the zone table while a transfer owns it");
+
+  a_apb_last :
+  assert property (disable iff (!rst_n)
+      apb_start |-> init_done && !snap_wait && !snap_req && copy_eligible == '0)
+  else $error("APB access started ahead of a snapshot or a copy");
+
+  a_ram_idle_in_reset :
+  assert property (!rst_n |-> !shadow_ce && !active_ce)
+  else $error("zone table RAM enabled in reset");
+
+  a_no_read_before_clear :
+  assert property ((shadow_ce && !shadow_we) || (active_ce && !active_we) |-> init_done)
+  else $error("zone table read before the clear ended");
+
+  for (genvar zone = 0; zone < ZONES; zone++) begin : g_zone
+    a_pending_clears_after_copy :
+    assert property (disable iff (!rst_n) $past(
+        rst_n
+    ) && $past(
+        pending[zone]
+    ) && !pending[zone] |-> $past(
+        copy_end
+    ) && $past(
+        op_zone
+    ) == ZONE_W'(zone))
+    else $error("pending bit %0d cleared without a copy", zone);
+  end
+
+endmodule
+
+bind tcr_regs tcr_regs_chk u_regs_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .paddr        (paddr),
+    .psel         (psel),
+    .penable      (penable),
+    .pwrite       (pwrite),
+    .pwdata       (pwdata),
+    .pready       (pready),
+    .pslverr      (pslverr),
+    .snap_req     (snap.req),
+    .snap_ready   (snap.ready),
+    .snap_error   (snap.error),
+    .zone_sel     (zone_sel),
+    .zone_valid   (zone_valid),
+    .init_done    (init_done),
+    .pending      (pending),
+    .copy_end     (u_zone.copy_end),
+    .snap_end     (u_zone.snap_end),
+    .op_zone      (u_zone.op_zone_q),
+    .snap_wait    (u_zone.snap_wait_q),
+    .copy_eligible(u_zone.copy_eligible),
+    .apb_start    (u_zone.apb_start),
+    .apb_busy     (u_zone.apb_busy),
+    .transfer_busy(u_zone.transfer_busy),
+    .shadow_ce    (u_zone.shadow_ce),
+    .shadow_we    (u_zone.shadow_we),
+    .active_ce    (u_zone.active_ce),
+    .active_we    (u_zone.active_we)
+);

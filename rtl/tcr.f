@@ -1,0 +1,18 @@
+rtl/tcr_pkg.sv
+rtl/tcr_interp_pkg.sv
+rtl/tcr_sample_if.sv
+rtl/tcr_eq_if.sv
+rtl/tcr_det_if.sv
+rtl/tcr_frame_if.sv
+rtl/tcr_sym_if.sv
+rtl/tcr_syncpos_if.sv
+rtl/tcr_lastref_if.sv
+rtl/tcr_snap_if.sv
+rtl/tcr_cfg_if.sv
+rtl/tcr_evt_if.sv
+rtl/tcr_ram_sp.sv
+rtl/tcr_regs_counter.sv
+rtl/tcr_regs_apb.sv
+rtl/tcr_regs_zone.sv
+rtl/tcr_regs.sv
+rtl/tcr_top.sv

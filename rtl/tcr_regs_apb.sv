@@ -1,0 +1,265 @@
+// APB4 register file with the global registers, events and counters.
+module tcr_regs_apb
+  import tcr_pkg::*;
+#(
+    localparam int unsigned PART_W = $clog2(ZONE_WORD_W / APB_DATA_W)
+) (
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    // APB4
+    input  logic           [     APB_ADDR_W-1:0] paddr,
+    input  logic                                 psel,
+    input  logic                                 penable,
+    input  logic                                 pwrite,
+    input  logic           [     APB_DATA_W-1:0] pwdata,
+    input  logic           [   APB_DATA_W/8-1:0] pstrb,
+    output logic           [     APB_DATA_W-1:0] prdata,
+    output logic                                 pready,
+    output logic                                 pslverr,
+    // zone table
+    output logic                                 zone_req,
+    output logic                                 zone_write,
+    output logic                                 zone_bank_active,
+    output logic           [ZONE_RAM_ADDR_W-1:0] zone_addr,
+    output logic           [         PART_W-1:0] zone_part,
+    input  logic                                 zone_done,
+    input  logic           [     APB_DATA_W-1:0] zone_rdata,
+    input  logic                                 init_done,
+    input  logic           [          ZONES-1:0] pending,
+    output logic           [          ZONES-1:0] commit_set,
+    output logic           [          ZONES-1:0] zone_valid,
+    input  logic                                 zone_error,
+    // units
+           tcr_cfg_if.regs                       cfg,
+           tcr_evt_if.regs                       evt
+);
+
+  // ADDRESS MAP
+  localparam logic [APB_ADDR_W-1:0] ADDR_ID = 14'h000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 14'h004;
+  localparam logic [APB_ADDR_W-1:0] ADDR_EVT_STICKY = 14'h008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ZONE_VALID = 14'h010;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ZONE_COMMIT = 14'h014;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SYNC_QUAL = 14'h020;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SYNC_ACQ_LIMIT = 14'h024;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SYNC_WINDOW = 14'h028;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ERASE_CFG = 14'h02C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LOOP_CFG = 14'h030;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SYNC_POS = 14'h040;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CNT_CORRECTED = 14'h080;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CNT_ERASURES = 14'h084;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CNT_FAILED = 14'h088;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CNT_DELIVERED = 14'h08C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CNT_TIMEOUT = 14'h090;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CNT_OVERRUN = 14'h094;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CNT_ABORT = 14'h098;
+  localparam logic [1:0] WINDOW_ZONE = 2'b01;  // 0x1000 to 0x1FFF
+
+  // FIELDS AND RESET VALUES
+  localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h5443_5244;
+  localparam int unsigned EVENTS = 6;
+  localparam int unsigned QUAL_W = 8;
+  localparam int unsigned LIMIT_W = 16;
+  localparam int unsigned ERASE_W = 14;
+  localparam int unsigned LOOP_W = 4;
+  localparam logic [QUAL_W-1:0] SYNC_QUAL_RESET = 8'h30;
+  localparam logic [LIMIT_W-1:0] SYNC_ACQ_LIMIT_RESET = 16'h0800;
+  localparam logic [LIMIT_W-1:0] SYNC_WINDOW_RESET = 16'h0200;
+  localparam logic [ERASE_W-1:0] ERASE_CFG_RESET = 14'h2826;
+
+  // COUNTER INDICES
+  localparam int unsigned COUNTERS = 7;
+  localparam int unsigned CNT_CORRECTED = 0;
+  localparam int unsigned CNT_ERASURES = 1;
+  localparam int unsigned CNT_FAILED = 2;
+  localparam int unsigned CNT_DELIVERED = 3;
+  localparam int unsigned CNT_TIMEOUT = 4;
+  localparam int unsigned CNT_OVERRUN = 5;
+  localparam int unsigned CNT_ABORT = 6;
+
+  typedef struct packed {
+    logic [1:0]                      window;
+    logic                            bank_active;
+    logic [ZONE_RAM_ADDR_W-1:0]      word;         // 4z + w
+    logic [PART_W-1:0]               part;
+    logic [$clog2(APB_DATA_W/8)-1:0] byte_offset;
+  } window_addr_t;
+
+  window_addr_t                   window_addr;
+  logic                           access;
+  logic                           window_hit;
+  logic         [     ZONE_W-1:0] window_zone;
+  logic                           global_hit;
+  logic                           refused;
+  logic                           slave_error;
+  logic                           write_done;
+  logic         [ APB_DATA_W-1:0] global_rdata;
+  // Bits above each RW register's fields are reserved and are dropped on a write.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [ APB_DATA_W-1:0] write_merged;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic         [     EVENTS-1:0] event_pulse;
+  logic         [     EVENTS-1:0] sticky_q;
+  logic         [      ZONES-1:0] zone_valid_q;
+  logic         [     QUAL_W-1:0] sync_qual_q;
+  logic         [    LIMIT_W-1:0] sync_acq_limit_q;
+  logic         [    LIMIT_W-1:0] sync_window_q;
+  logic         [    ERASE_W-1:0] erase_cfg_q;
+  logic         [     LOOP_W-1:0] loop_cfg_q;
+  logic         [  BIT_IDX_W-1:0] sync_pos_q;
+
+  logic         [   COUNTERS-1:0] count_clear;
+  logic         [   COUNTERS-1:0] count_event;
+  logic         [STS_COUNT_W-1:0] count_amount     [COUNTERS];
+  logic         [ APB_DATA_W-1:0] count            [COUNTERS];
+
+  // DECODE
+  assign access = psel & penable;
+  assign window_addr = paddr;
+  assign window_hit = window_addr.window == WINDOW_ZONE && window_addr.byte_offset == '0;
+
+  assign window_zone = window_addr.word[ZONE_RAM_ADDR_W-1-:ZONE_W];
+  assign refused = window_hit & pwrite & (window_addr.bank_active | pending[window_zone]);
+  assign slave_error = (~global_hit & ~window_hit) | refused;
+
+  // Every access waits for the post-reset clear. Global registers and refused accesses then
+  // complete at once, zone words when the table has served them.
+  assign pready = rst_n & init_done & access & (global_hit | slave_error | zone_done);
+  assign pslverr = pready & slave_error;
+  assign prdata = window_hit ? zone_rdata : global_rdata;
+  assign write_done = pready & pwrite & global_hit;
+
+  assign zone_req = access & init_done & window_hit & ~refused;
+  assign zone_write = pwrite;
+  assign zone_bank_active = window_addr.bank_active;
+  assign zone_addr = window_addr.word;
+  assign zone_part = window_addr.part;
+
+  // READ MUX
+  always_comb begin
+    global_hit   = 1'b1;
+    global_rdata = '0;
+    case (paddr)
+      ADDR_ID:             global_rdata = ID_VALUE;
+      ADDR_STATUS:         global_rdata = {28'b0, evt.sync_state, init_done};
+      ADDR_EVT_STICKY:     global_rdata = APB_DATA_W'(sticky_q);
+      ADDR_ZONE_VALID:     global_rdata = APB_DATA_W'(zone_valid_q);
+      ADDR_ZONE_COMMIT:    global_rdata = APB_DATA_W'(pending);
+      ADDR_SYNC_QUAL:      global_rdata = APB_DATA_W'(sync_qual_q);
+      ADDR_SYNC_ACQ_LIMIT: global_rdata = APB_DATA_W'(sync_acq_limit_q);
+      ADDR_SYNC_WINDOW:    global_rdata = APB_DATA_W'(sync_window_q);
+      ADDR_ERASE_CFG:      global_rdata = APB_DATA_W'(erase_cfg_q);
+      ADDR_LOOP_CFG:       global_rdata = APB_DATA_W'(loop_cfg_q);
+      ADDR_SYNC_POS:       global_rdata = APB_DATA_W'(sync_pos_q);
+      ADDR_CNT_CORRECTED:  global_rdata = count[CNT_CORRECTED];
+      ADDR_CNT_ERASURES:   global_rdata = count[CNT_ERASURES];
+      ADDR_CNT_FAILED:     global_rdata = count[CNT_FAILED];
+      ADDR_CNT_DELIVERED:  global_rdata = count[CNT_DELIVERED];
+      ADDR_CNT_TIMEOUT:    global_rdata = count[CNT_TIMEOUT];
+      ADDR_CNT_OVERRUN:    global_rdata = count[CNT_OVERRUN];
+      ADDR_CNT_ABORT:      global_rdata = count[CNT_ABORT];
+      default:             global_hit = 1'b0;
+    endcase
+  end
+
+  // BYTE STROBE MERGE
+  always_comb begin
+    write_merged = global_rdata;
+    for (int unsigned lane = 0; lane < APB_DATA_W / 8; lane++) begin
+      if (pstrb[lane]) begin
+        write_merged[lane*8+:8] = pwdata[lane*8+:8];
+      end
+    end
+  end
+
+  // CONFIGURATION
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      zone_valid_q     <= '0;
+      sync_qual_q      <= SYNC_QUAL_RESET;
+      sync_acq_limit_q <= SYNC_ACQ_LIMIT_RESET;
+      sync_window_q    <= SYNC_WINDOW_RESET;
+      erase_cfg_q      <= ERASE_CFG_RESET;
+      loop_cfg_q       <= '0;
+    end else if (write_done) begin
+      case (paddr)
+        ADDR_ZONE_VALID:     zone_valid_q <= write_merged[ZONES-1:0];
+        ADDR_SYNC_QUAL:      sync_qual_q <= write_merged[QUAL_W-1:0];
+        ADDR_SYNC_ACQ_LIMIT: sync_acq_limit_q <= write_merged[LIMIT_W-1:0];
+        ADDR_SYNC_WINDOW:    sync_window_q <= write_merged[LIMIT_W-1:0];
+        ADDR_ERASE_CFG:      erase_cfg_q <= write_merged[ERASE_W-1:0];
+        ADDR_LOOP_CFG:       loop_cfg_q <= write_merged[LOOP_W-1:0];
+        default:             ;
+      endcase
+    end
+  end
+
+  assign zone_valid = zone_valid_q;
+  assign cfg.qual_len = sync_qual_q;
+  assign cfg.acq_limit = sync_acq_limit_q;
+  assign cfg.search_window = sync_window_q;
+
+  // COMMIT
+  // W1S acts on the full write, whatever the strobes.
+  assign commit_set = (write_done && paddr == ADDR_ZONE_COMMIT) ? pwdata[ZONES-1:0] : '0;
+
+  // STICKY EVENTS
+  assign event_pulse = {
+    zone_error, evt.overrun, evt.abort, evt.sector_end, evt.sync_timeout, evt.sync_found
+  };
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sticky_q <= '0;
+    end else if (write_done && paddr == ADDR_EVT_STICKY) begin
+      sticky_q <= (sticky_q & ~pwdata[EVENTS-1:0]) | event_pulse;
+    end else begin
+      sticky_q <= sticky_q | event_pulse;
+    end
+  end
+
+  // SYNC POSITION
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sync_pos_q <= '0;
+    end else if (evt.sync_found) begin
+      sync_pos_q <= evt.sync_pos;
+    end
+  end
+
+  // COUNTERS
+  assign count_event[CNT_CORRECTED]  = evt.delivered;
+  assign count_event[CNT_ERASURES]   = evt.delivered;
+  assign count_event[CNT_FAILED]     = evt.failed;
+  assign count_event[CNT_DELIVERED]  = evt.delivered;
+  assign count_event[CNT_TIMEOUT]    = evt.sync_timeout;
+  assign count_event[CNT_OVERRUN]    = evt.overrun;
+  assign count_event[CNT_ABORT]      = evt.abort;
+
+  assign count_amount[CNT_CORRECTED] = evt.corrected;
+  assign count_amount[CNT_ERASURES]  = evt.erasures;
+  assign count_amount[CNT_FAILED]    = STS_COUNT_W'(1);
+  assign count_amount[CNT_DELIVERED] = STS_COUNT_W'(1);
+  assign count_amount[CNT_TIMEOUT]   = STS_COUNT_W'(1);
+  assign count_amount[CNT_OVERRUN]   = STS_COUNT_W'(1);
+  assign count_amount[CNT_ABORT]     = STS_COUNT_W'(1);
+
+  for (genvar index = 0; index < COUNTERS; index++) begin : g_counter
+    // Any write clears, whatever the data and strobes.
+    assign count_clear[index] = write_done && paddr == ADDR_CNT_CORRECTED + APB_ADDR_W'(4 * index);
+
+    tcr_regs_counter #(
+        .COUNT_W (APB_DATA_W),
+        .AMOUNT_W(STS_COUNT_W)
+    ) u_counter (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .clear   (count_clear[index]),
+        .event_in(count_event[index]),
+        .amount  (count_amount[index]),
+        .count   (count[index])
+    );
+  end
+
+endmodule
