@@ -11,6 +11,9 @@ rtl/tcr_snap_if.sv
 rtl/tcr_cfg_if.sv
 rtl/tcr_evt_if.sv
 rtl/tcr_ram_sp.sv
+rtl/tcr_eq.sv
+rtl/tcr_det_table.sv
+rtl/tcr_det.sv
 rtl/tcr_regs_counter.sv
 rtl/tcr_regs_apb.sv
 rtl/tcr_regs_zone.sv

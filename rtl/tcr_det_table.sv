@@ -1,0 +1,172 @@
+// Detector fields of one sector and the per-hypothesis threshold table expanded from them.
+module tcr_det_table
+  import tcr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic start,  // latch the snapshot and expand
+    input logic [SNAP_W-1:0] snapshot,
+    output logic [FILTERS-1:0][FILTER_TAPS-1:0][DET_COEF_W-1:0] coef,
+    output logic [1:0][DTAB_W-1:0] dtab,
+    output logic [HYPS-1:0][BOUNDARIES-1:0][FILT_W-1:0] threshold
+);
+
+  localparam int unsigned CASES = 2;
+  localparam int unsigned SPAN = 4;  // feedback decisions in a hypothesis
+  localparam int unsigned HYPS_PER_STEP = 2;
+  localparam int unsigned TABLE_STEPS = HYPS / HYPS_PER_STEP;
+  localparam int unsigned STEP_W = $clog2(TABLE_STEPS);
+  localparam int unsigned PRODUCT_W = DET_COEF_W + RESP_W;
+  localparam int unsigned SUM_W = FILT_W + 2;
+  localparam logic signed [SUM_W-1:0] ENTRY_MAX = SUM_W'((1 << (FILT_W - 1)) - 1);
+  localparam logic signed [SUM_W-1:0] ENTRY_MIN = -SUM_W'(1 << (FILT_W - 1));
+
+  typedef enum logic [1:0] {
+    EXPAND_IDLE,
+    EXPAND_ISI,
+    EXPAND_TABLE
+  } expand_state_e;
+
+  function automatic logic signed [PRODUCT_W-1:0] coef_product(
+      input logic signed [DET_COEF_W-1:0] q, input logic signed [RESP_W-1:0] g);
+    return PRODUCT_W'(q) * PRODUCT_W'(g);
+  endfunction
+
+  // SEQUENCER
+  expand_state_e              state;
+  logic          [STEP_W-1:0] step;
+  logic                       busy;
+
+  assign busy = state != EXPAND_IDLE;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= EXPAND_IDLE;
+      step  <= '0;
+    end else if (start) begin
+      state <= EXPAND_ISI;
+      step  <= '0;
+    end else if (busy) begin
+      if (state == EXPAND_ISI && step == STEP_W'(FILTERS - 1)) begin
+        state <= EXPAND_TABLE;
+        step  <= '0;
+      end else if (state == EXPAND_TABLE && step == STEP_W'(TABLE_STEPS - 1)) begin
+        state <= EXPAND_IDLE;
+        step  <= '0;
+      end else begin
+        step <= step + 1'b1;
+      end
+    end
+  end
+
+  // SECTOR FIELDS
+  // Every field is taken on the start word, so the snapshot may change after it.
+  logic signed [   RESP_W-1:0] resp        [RESP_TAPS];
+  logic signed [DET_THR_W-1:0] boundary_thr[    CASES] [BOUNDARIES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      coef <= '0;
+      dtab <= '0;
+    end else if (start) begin
+      coef <= snapshot[F_DET_Q+:FILTERS*FILTER_TAPS*DET_COEF_W];
+      dtab <= snapshot[F_DTAB+:CASES*DTAB_W];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start) begin
+      for (int i = 0; i < RESP_TAPS; i++) begin
+        resp[i] <= $signed(snapshot[F_RESP+RESP_W*i+:RESP_W]);
+      end
+      for (int c = 0; c < CASES; c++) begin
+        for (int b = 0; b < BOUNDARIES; b++) begin
+          boundary_thr[c][b] <= $signed(snapshot[F_DET_THR+DET_THR_W*(BOUNDARIES*c+b)+:DET_THR_W]);
+        end
+      end
+    end
+  end
+
+  // ISI WEIGHTS
+  // isi_weight[m][i-1] is what decision a(k-i) adds to filter m, sum over j of q[m][j] * g[i+j].
+  // One filter a clock through nine shared multipliers.
+  logic        [FILTER_TAPS-1:0][DET_COEF_W-1:0] step_coef;
+  logic signed [     FILT_W-1:0]                 weight_next[   SPAN];
+  logic signed [     FILT_W-1:0]                 isi_weight [FILTERS] [SPAN];
+
+  always_comb begin
+    step_coef = coef[0];
+    for (int m = 1; m < FILTERS; m++) begin
+      if (step == STEP_W'(m)) begin
+        step_coef = coef[m];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 1; i <= SPAN; i++) begin
+      weight_next[i-1] = '0;
+      for (int j = 0; j < FILTER_TAPS; j++) begin
+        if (i + j < RESP_TAPS) begin
+          weight_next[i-1] = weight_next[i-1] +
+              FILT_W'(coef_product($signed(step_coef[j]), resp[i+j]));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == EXPAND_ISI) begin
+      for (int m = 0; m < FILTERS; m++) begin
+        if (step == STEP_W'(m)) begin
+          isi_weight[m] <= weight_next;
+        end
+      end
+    end
+  end
+
+  // TABLE ENTRIES
+  // Entries are clamped to FILT_W bits. Filter outputs never exceed 3 * 2^16 in magnitude,
+  // so the clamp does not change any comparison.
+  logic signed [ SUM_W-1:0] isi       [HYPS_PER_STEP] [   FILTERS];
+  logic signed [ SUM_W-1:0] entry     [HYPS_PER_STEP] [BOUNDARIES];
+  logic        [FILT_W-1:0] entry_sat [HYPS_PER_STEP] [BOUNDARIES];
+  logic        [  SPAN-1:0] hypothesis[HYPS_PER_STEP];
+
+  always_comb begin
+    for (int x = 0; x < HYPS_PER_STEP; x++) begin
+      hypothesis[x] = {step, 1'(x)};
+      for (int m = 0; m < FILTERS; m++) begin
+        isi[x][m] = '0;
+        for (int i = 0; i < SPAN; i++) begin
+          if (hypothesis[x][i]) begin
+            isi[x][m] = isi[x][m] + SUM_W'(isi_weight[m][i]);
+          end else begin
+            isi[x][m] = isi[x][m] - SUM_W'(isi_weight[m][i]);
+          end
+        end
+      end
+      for (int b = 0; b < BOUNDARIES; b++) begin
+        entry[x][b] = (SUM_W'(boundary_thr[x][b]) <<< DET_COEF_FRAC) + isi[x][boundary_filter(b)];
+        if (entry[x][b] > ENTRY_MAX) begin
+          entry_sat[x][b] = FILT_W'(ENTRY_MAX);
+        end else if (entry[x][b] < ENTRY_MIN) begin
+          entry_sat[x][b] = FILT_W'(ENTRY_MIN);
+        end else begin
+          entry_sat[x][b] = FILT_W'(entry[x][b]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == EXPAND_TABLE) begin
+      for (int x = 0; x < HYPS_PER_STEP; x++) begin
+        for (int b = 0; b < BOUNDARIES; b++) begin
+          threshold[hypothesis[x]][b] <= entry_sat[x][b];
+        end
+      end
+    end
+  end
+
+endmodule
