@@ -601,8 +601,9 @@ cycle of ``evt_sync_found``) the sector takes a free slot. A slot is busy from
 that cycle through the cycle in which the ``tlast`` beat of its sector is
 accepted, or through the sector's abort. If both slots are busy, the sector is
 dropped whole: ``evt_overrun`` pulses in the same cycle as ``evt_sync_found``,
-``CNT_OVERRUN`` counts it, none of its data is output, and the next sector that
-gets a slot has ``sts_overrun_before`` set. A slot freed by a ``tlast``
+``CNT_OVERRUN`` counts it, none of its data is output, and the next sector
+delivered after the drop has ``sts_overrun_before`` set (a sector aborted in
+between does not take the flag). A slot freed by a ``tlast``
 acceptance in the cycle of a mark is still busy in that cycle.
 
 The sequence number counts every mark found since reset, from 0, modulo 2^16.

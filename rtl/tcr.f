@@ -14,6 +14,13 @@ rtl/tcr_ram_sp.sv
 rtl/tcr_eq.sv
 rtl/tcr_det_table.sv
 rtl/tcr_det.sv
+rtl/tcr_rsdec_ctrl.sv
+rtl/tcr_rsdec_fill.sv
+rtl/tcr_rsdec_syn.sv
+rtl/tcr_rsdec_corr.sv
+rtl/tcr_rsdec_crc.sv
+rtl/tcr_rsdec_out.sv
+rtl/tcr_rsdec.sv
 rtl/tcr_regs_counter.sv
 rtl/tcr_regs_apb.sv
 rtl/tcr_regs_zone.sv

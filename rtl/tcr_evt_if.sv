@@ -10,7 +10,7 @@ interface tcr_evt_if;
   logic        [  BIT_IDX_W-1:0] sync_pos;
   sync_state_e                   sync_state;
 
-  // RS decoder, at each sector's first beat or drop
+  // RS decoder, at each sector's tlast acceptance or drop
   logic                          overrun;
   logic                          delivered;
   logic                          failed;
