@@ -370,7 +370,9 @@ snapshot of one zone, in the request cycle:
 
 - at a read start, cycle r + 1;
 - back-to-back, cycle c(k_last) + ``B2B_REQ_DELAY`` (8), where k_last is the
-  previous sector's last data bit.
+  previous sector's last data bit, and only if ``read_gate`` has stayed high
+  through that cycle. If the gate fell earlier, the read is ending and no
+  further sector starts under it.
 
 In the request cycle the register unit samples ``zone_sel`` and checks
 ``ZONE_VALID`` for that zone. If the zone is valid, the zone's four active
@@ -379,7 +381,8 @@ within ``SNAP_LAT`` (16) cycles. If the zone has a commit pending, the copy from
 shadow to active is made first, inside the same 16 cycles. If the zone is not
 valid, ``evt_zone_error`` pulses in the request cycle + 1, no snapshot is
 taken, and the block waits for ``read_gate`` to fall: no sector is searched
-until the next read.
+until the next read. At a read start no word is emitted, and the read still
+ends by the flush rule, so the block is idle from f + 9.
 
 ``zone_sel`` may change at any time. It is used at the next request only, so a
 change inside a sector takes effect at the next sector.
@@ -614,10 +617,33 @@ Decoding
 
 Syndromes of the four interleaves are computed as the symbols arrive. The
 correction engine is not built yet: in this release a sector with any nonzero
-syndrome is output as received with ``sts_fail`` set. After the syndromes, the
-CRC-32 of the slot's 4,096 bytes is compared with the pad field as received (or
-corrected), and a mismatch sets ``sts_fail``. ``sts_corrected`` and
-``sts_erasures`` are 0 in this release.
+syndrome is output as received with ``sts_fail`` set, and ``sts_corrected`` and
+``sts_erasures`` are 0. After the syndromes and any correction, the CRC-32 of
+the slot's 4,096 bytes is compared with the pad field as corrected, and a
+mismatch sets ``sts_fail``.
+
+The correction, once built, decodes each interleave as follows. Let r_n be the
+received coefficient of x^n (n = 859 - j for index j), S_m = r(α^m) for
+m = 1 to 40, S(x) = Σ S_m x^(m-1), and let the erasure list hold s distinct
+indices with locators X = α^n.
+
+1. The erasure locator is Γ(x) = Π (1 - X x) over the list.
+2. Berlekamp-Massey runs from Λ = Γ with register length s for steps s + 1 to
+   40, so there are always 40 steps in all, and gives the locator Λ(x) up to a
+   nonzero factor.
+3. The evaluator is Ω(x) = S(x)·Λ(x) mod x^40.
+4. A root is a position n in 0 to 859 with Λ(α^-n) = 0. Its error value is
+   Ω(α^-n) / Λ'(α^-n).
+5. The interleave fails if the number of roots differs from the degree of Λ,
+   if 2·deg Λ - s > 40, or if a root has Λ'(α^-n) = 0. A failed interleave keeps
+   its received symbols. Otherwise every root's symbol is corrected by adding
+   its error value.
+
+Data symbols are corrected in the slot, pad bits in the pad field, and check
+symbols only count. ``sts_corrected`` is the number of roots with a nonzero
+error value over the interleaves that did not fail, check symbols included.
+``sts_erasures`` is the total length of the four erasure lists. ``sts_fail`` is
+set if any interleave fails or the CRC does not match.
 
 Latency
 ~~~~~~~

@@ -11,6 +11,10 @@ rtl/tcr_snap_if.sv
 rtl/tcr_cfg_if.sv
 rtl/tcr_evt_if.sv
 rtl/tcr_ram_sp.sv
+rtl/tcr_itr_nco.sv
+rtl/tcr_itr_lane.sv
+rtl/tcr_itr_gearbox.sv
+rtl/tcr_itr.sv
 rtl/tcr_eq.sv
 rtl/tcr_det_table.sv
 rtl/tcr_det.sv

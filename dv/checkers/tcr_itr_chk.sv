@@ -1,0 +1,251 @@
+// Assertions of the timing recovery, bound into tcr_itr.
+module tcr_itr_chk
+  import tcr_pkg::*;
+#(
+    localparam int unsigned COUNT_W = $clog2(LANES + 1),
+    localparam int unsigned POS_W   = NCO_FRAC_W + 5
+) (
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        read_gate,
+    // read control
+    input logic                        busy,
+    input logic                        start,
+    input logic                        gate_ok,
+    input logic                        gate_now,
+    input logic                        zone_error,
+    // snapshot
+    input logic                        snap_req,
+    input logic                        snap_active,
+    input logic                        snap_ready,
+    input logic                        start_req,
+    // NCO
+    input logic                        nco_load,
+    input logic        [  OMEGA_W-1:0] omega,
+    input logic                        nco_advance,
+    input logic        [  COUNT_W-1:0] nco_count,
+    input logic signed [    POS_W-1:0] nco_first,
+    input logic signed [    POS_W-1:0] nco_omega,
+    // sync result and last bit
+    input logic                        found,
+    input logic        [BIT_IDX_W-1:0] first_bit,
+    input logic                        found_take,
+    input logic                        last_pending,
+    input logic        [BIT_IDX_W-1:0] last_bit,
+    input logic                        last_ref,
+    // output word
+    input logic                        out_valid,
+    input logic        [    LANES-1:0] out_gate,
+    input logic                        out_read_start,
+    input logic                        out_sector_start,
+    input logic                        out_read_end
+);
+
+  // NCO cycle of a group to its output word
+  localparam int unsigned OUT_LATENCY = 6;
+  localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(LANES);
+  // The first word of a read holds the bits ahead of its sample 4.
+  localparam logic [COUNT_W-1:0] FIRST_COUNT = COUNT_W'(LANES / 2);
+  localparam logic signed [POS_W-1:0] FIRST_MIN = -(POS_W'(LANES / 2) <<< NCO_FRAC_W);
+  localparam logic [OMEGA_W+2:0] OMEGA_ONE = (OMEGA_W + 3)'(1) << NCO_FRAC_W;
+
+  typedef struct packed {
+    logic                 group;
+    logic                 first;
+    logic [BIT_IDX_W-1:0] bits;   // bits of the read through the group
+  } line_t;
+
+  logic  [  OMEGA_W+2:0] omega_wide;
+  logic  [BIT_IDX_W-1:0] bits_after;
+  logic                  last_group;
+  line_t                 at_out;
+  logic  [BIT_IDX_W-1:0] words_before;
+  logic  [BIT_IDX_W-1:0] words_out;
+  logic  [BIT_IDX_W-1:0] packed_bits;
+
+  // bits_in_q counts the read's bits ahead of the group in the NCO
+  logic                  first_group_q;
+  logic  [BIT_IDX_W-1:0] bits_in_q;
+  line_t                 line_q         [OUT_LATENCY];
+  logic  [BIT_IDX_W-1:0] words_out_q;
+  logic                  out_open_q;
+  logic                  gate_dropped_q;
+
+  // MODEL
+  assign omega_wide = (OMEGA_W + 3)'(omega);
+  assign bits_after = bits_in_q + BIT_IDX_W'(nco_count);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      first_group_q <= 1'b1;
+      bits_in_q     <= '0;
+    end else if (nco_advance) begin
+      first_group_q <= 1'b0;
+      bits_in_q     <= bits_after;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < OUT_LATENCY; s++) begin
+        line_q[s] <= '0;
+      end
+    end else begin
+      line_q[0] <= '{group: nco_advance, first: first_group_q, bits: bits_after};
+      for (int s = 1; s < OUT_LATENCY; s++) begin
+        line_q[s] <= line_q[s-1];
+      end
+    end
+  end
+
+  assign at_out       = line_q[OUT_LATENCY-1];
+  assign words_before = at_out.first ? '0 : words_out_q;
+  assign words_out    = words_before + BIT_IDX_W'(out_valid);
+  assign packed_bits  = words_out << $clog2(LANES);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      words_out_q <= '0;
+    end else if (at_out.group) begin
+      words_out_q <= words_out;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_open_q     <= 1'b0;
+      gate_dropped_q <= 1'b0;
+    end else if (out_valid) begin
+      out_open_q     <= ~out_read_end;
+      gate_dropped_q <= ~out_gate[LANES-1];
+    end
+  end
+
+  assign last_group = last_pending & nco_advance & (bits_in_q <= last_bit) & (last_bit < bits_after);
+
+  // READ CONTROL
+  a_read_ends_after_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy && gate_ok && !read_gate |-> ##1 busy [* FLUSH_CYCLES] ##1 !busy);
+
+  a_active_in_read :
+  assert property (@(posedge clk) disable iff (!rst_n) busy |-> snap_active);
+
+  a_request_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) start |=> snap_req && start_req);
+
+  a_request_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_req |=> !snap_req);
+
+  a_no_run_after_zone_error :
+  assert property (@(posedge clk) disable iff (!rst_n) zone_error |-> !nco_advance);
+
+  // NCO
+  a_snapshot_ready_at_load :
+  assert property (@(posedge clk) disable iff (!rst_n) nco_load |-> snap_ready);
+
+  a_omega_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      nco_load |-> omega_wide > OMEGA_ONE && (omega_wide << 3) - omega_wide < (OMEGA_ONE << 3));
+
+  a_bits_per_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      nco_advance && !first_group_q |-> nco_count inside {FULL_COUNT - 1'b1, FULL_COUNT});
+
+  a_bits_first_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      nco_advance && first_group_q |-> nco_count inside {FIRST_COUNT - 1'b1, FIRST_COUNT});
+
+  a_position_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      nco_advance && !first_group_q |-> nco_first >= FIRST_MIN && nco_first < FIRST_MIN + nco_omega);
+
+  // GEARBOX
+  // Every interpolated bit sits in an emitted word or in fewer than eight leftover bits.
+  a_bits_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      at_out.group |-> packed_bits <= at_out.bits && at_out.bits < packed_bits + BIT_IDX_W'(LANES));
+
+  a_read_start_on_word_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      at_out.group |-> out_read_start == (out_valid && words_before == '0));
+
+  a_words_only_on_groups :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> at_out.group);
+
+  a_words_in_read :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_open_q != out_read_start);
+
+  a_flags_with_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_read_start || out_sector_start || out_read_end |-> out_valid);
+
+  a_read_start_is_sector_start :
+  assert property (@(posedge clk) disable iff (!rst_n) out_read_start |-> out_sector_start);
+
+  a_gate_never_returns :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid |-> ((out_gate & (out_gate + LANES'(1))) == '0) &&
+                    (!gate_dropped_q || out_read_start || out_gate == '0));
+
+  // SECTOR END
+  a_found_not_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) found |-> !last_pending);
+
+  a_found_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      found_take |-> first_bit + BIT_IDX_W'(FIELD_BITS - 1) >= bits_after);
+
+  a_last_ref_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      last_group |-> ##LAST_REF_DELAY last_ref == $past(
+      gate_now, LAST_REF_DELAY
+  ));
+
+  a_last_ref_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) last_ref |-> $past(
+      last_group && gate_now, LAST_REF_DELAY
+  ));
+
+  a_b2b_request_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      last_group |-> ##B2B_REQ_DELAY snap_req == gate_now);
+
+  a_b2b_request_only :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_req && !start_req |-> $past(
+      last_group, B2B_REQ_DELAY
+  ) && gate_now);
+
+endmodule
+
+bind tcr_itr tcr_itr_chk u_itr_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .read_gate       (read_gate),
+    .busy            (busy),
+    .start           (start),
+    .gate_ok         (gate_ok),
+    .gate_now        (gate_now),
+    .zone_error      (state_q == ITR_ZONE_ERROR),
+    .snap_req        (snap_req),
+    .snap_active     (snap_active),
+    .snap_ready      (snap.ready),
+    .start_req       (start_req_q),
+    .nco_load        (nco_load),
+    .omega           (snap.data[tcr_pkg::F_OMEGA+:tcr_pkg::OMEGA_W]),
+    .nco_advance     (nco_advance),
+    .nco_count       (nco_count),
+    .nco_first       (u_nco.first_q),
+    .nco_omega       (u_nco.step_q[1]),
+    .found           (syncpos.found),
+    .first_bit       (syncpos.first_bit),
+    .found_take      (found_take),
+    .last_pending    (last_pending_q),
+    .last_bit        (last_bit_q),
+    .last_ref        (lastref.last_ref),
+    .out_valid       (out_valid),
+    .out_gate        (out_gate),
+    .out_read_start  (out_read_start),
+    .out_sector_start(out_sector_start),
+    .out_read_end    (out_read_end)
+);
