@@ -500,7 +500,7 @@ Equalizer
 
 Bit k's equalized sample is
 
-   z_k = sat8(((Σ_{t=0..9} eq_tap[t]·y_{k-t})·eq_gain + 2^15) >>> 16 + eq_dc)
+   z_k = sat8((((Σ_{t=0..9} eq_tap[t]·y_{k-t})·eq_gain + 2^15) >>> 16) + eq_dc)
 
 where y_{k-t} for k - t < 0 is 0. Samples before a back-to-back sector start are
 the previous bits of the read. The tentative decision of bit k is +1 if
@@ -549,9 +549,12 @@ Qualification
    In ACQUIRE, the run length counts consecutive bits of ready words whose
    tentative decision t_k is nonzero and equal to -t_{k-2}. The preamble is
    qualified at the bit at which the run reaches ``SYNC_QUAL.len``. A bit that
-   breaks the rule sets the run to 0. ACQUIRE lasts at most ``SYNC_ACQ_LIMIT``
-   bits counted from its first bit; if the preamble is not qualified by then,
-   the sector times out.
+   breaks the rule sets the run to 0, and so does every bit of a word that is
+   not ready (t_{k-2} is still the bit's own tentative decision). ACQUIRE lasts
+   at most ``SYNC_ACQ_LIMIT`` bits counted from its first bit (bit 0 of the
+   read, or k_last + 1 back-to-back), words not ready included, and a
+   qualification on the limit's last bit counts. If the preamble is not
+   qualified by then, the sector times out.
 
 Search
    Let q be the qualification bit. The mark is searched at every end bit e with
@@ -811,8 +814,9 @@ shadow words gets ``pslverr`` and is dropped, so an update is never applied half
 done. Software polls ``ZONE_COMMIT`` until the bit clears before writing that
 zone again. Writing 1 to a pending zone's bit has no further effect.
 
-A ``ZONE_VALID`` write takes effect for snapshots requested after its access
-cycle.
+A ``ZONE_VALID`` write, a commit and a shadow write take effect for snapshots
+requested after their access cycle. ``SYNC_QUAL``, ``SYNC_ACQ_LIMIT`` and
+``SYNC_WINDOW`` must only be changed while no read is active.
 
 Errors and mode changes
 -----------------------

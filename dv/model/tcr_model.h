@@ -73,7 +73,9 @@ void tcr_twin_cycle(int rst_n, long long adc_word, int read_gate, int zone_sel, 
    removes the oldest. A sector is ready once its data field has been framed. */
 int tcr_twin_pending(void);
 void tcr_twin_pop(void);
-long long tcr_twin_first_beat_cycle(void); /* earliest cycle, c(k_last) + L */
+/* First-beat cycle: c(k_last) + L, or the cycle after the previous sector's
+   tlast acceptance if that came later and has been passed in already. */
+long long tcr_twin_first_beat_cycle(void);
 int tcr_twin_byte(int i);                  /* predicted output byte i */
 int tcr_twin_fail(void);
 int tcr_twin_corrected(void);
@@ -82,9 +84,13 @@ int tcr_twin_seq(void);
 int tcr_twin_overrun_before(void);
 long long tcr_twin_first_bit(void); /* D, bit index of the read */
 
-/* Events predicted for a cycle, counted so far: 0 sync found, 1 sync timeout,
+/* Events predicted since the last reset: 0 sync found, 1 sync timeout,
    2 sector end, 3 abort, 4 overrun, 5 zone error. */
 int tcr_twin_event_count(int kind);
+
+/* Model self-checks: 0 pslverr seen unlike the prediction, 1 internal errors,
+   2 tlast with no sector in a slot. */
+long long tcr_twin_debug_count(int kind);
 
 /* Cycle numbering: the twin counts calls of tcr_twin_cycle from 0. */
 long long tcr_twin_cycle_count(void);

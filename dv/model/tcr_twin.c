@@ -1,0 +1,460 @@
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "tcr_model.h"
+#include "tcr_twin_units.h"
+
+#define EVENT_KINDS 6
+enum { EVT_SYNC_FOUND, EVT_SYNC_TIMEOUT, EVT_SECTOR_END, EVT_ABORT, EVT_OVERRUN, EVT_ZONE_ERROR };
+
+enum { SECTOR_FRAMING, SECTOR_FRAMED, SECTOR_ABORTED };
+enum { SLOT_UNDECIDED, SLOT_TAKEN, SLOT_DROPPED };
+
+typedef struct {
+    int frame_state;
+    int slot_state;
+    int holds_slot;
+    int fail;
+    int overrun_before;
+    int previous;            /* sector delivered before this one, -1 if none */
+    int64_t first_bit;
+    int64_t last_tap_cycle;
+    int64_t tlast_cycle;     /* -1 until accepted */
+    unsigned char *data;
+} twin_sector_t;
+
+/* TWIN STATE */
+static struct {
+    int64_t cycle;
+    twin_regs_t regs;
+    twin_read_t read;
+    int64_t request_cycle; /* back-to-back snapshot request, -1 if none */
+    int read_sector;       /* sector being framed in the read */
+
+    twin_sector_t *sectors; /* by mark count since reset */
+    int sector_count;
+    int sector_capacity;
+    int marks;
+    int seen;
+
+    int slot_holder[2];
+    int slots_busy;
+    int dropped_since_delivery;
+
+    int *queue;
+    int queue_head;
+    int queue_tail;
+    int queue_capacity;
+    int last_queued;
+
+    long long events[EVENT_KINDS];
+    long long internal_errors;
+    long long unmatched_tlast;
+    int initialized;
+} twin;
+
+/* SECTOR RECORDS */
+static twin_sector_t *sector(int index)
+{
+    while (index >= twin.sector_capacity) {
+        int capacity = twin.sector_capacity ? 2 * twin.sector_capacity : 64;
+        twin.sectors = realloc(twin.sectors, (size_t)capacity * sizeof *twin.sectors);
+        if (!twin.sectors)
+            abort();
+        twin.sector_capacity = capacity;
+    }
+    while (twin.sector_count <= index) {
+        twin_sector_t *s = &twin.sectors[twin.sector_count++];
+        memset(s, 0, sizeof *s);
+        s->previous = -1;
+        s->tlast_cycle = -1;
+    }
+    return &twin.sectors[index];
+}
+
+static void enqueue(int index)
+{
+    if (twin.queue_tail == twin.queue_capacity) {
+        int capacity = twin.queue_capacity ? 2 * twin.queue_capacity : 64;
+        twin.queue = realloc(twin.queue, (size_t)capacity * sizeof *twin.queue);
+        if (!twin.queue)
+            abort();
+        twin.queue_capacity = capacity;
+    }
+    twin.queue[twin.queue_tail++] = index;
+}
+
+static void try_deliver(int index)
+{
+    twin_sector_t *s = sector(index);
+
+    if (s->slot_state == SLOT_DROPPED) {
+        free(s->data);
+        s->data = NULL;
+        return;
+    }
+    if (s->frame_state != SECTOR_FRAMED || s->slot_state != SLOT_TAKEN)
+        return;
+    s->previous = twin.last_queued;
+    twin.last_queued = index;
+    enqueue(index);
+}
+
+/* BUFFER SLOTS */
+static void release_slot(int index)
+{
+    for (int i = 0; i < twin.slots_busy; i++) {
+        if (twin.slot_holder[i] == index) {
+            if (i == 0)
+                twin.slot_holder[0] = twin.slot_holder[1];
+            twin.slots_busy--;
+            sector(index)->holds_slot = 0;
+            return;
+        }
+    }
+}
+
+static void mark_seen(void)
+{
+    int index = twin.seen++;
+    twin_sector_t *s = sector(index);
+
+    if (twin.slots_busy == 2) {
+        s->slot_state = SLOT_DROPPED;
+        twin.dropped_since_delivery = 1;
+        twin.events[EVT_OVERRUN]++;
+        try_deliver(index);
+        return;
+    }
+
+    s->slot_state = SLOT_TAKEN;
+    if (s->frame_state == SECTOR_ABORTED)
+        return;
+    s->overrun_before = twin.dropped_since_delivery;
+    twin.dropped_since_delivery = 0;
+    s->holds_slot = 1;
+    twin.slot_holder[twin.slots_busy++] = index;
+    try_deliver(index);
+}
+
+static void tlast_seen(int64_t cycle)
+{
+    if (twin.slots_busy == 0) {
+        twin.unmatched_tlast++;
+        return;
+    }
+    int index = twin.slot_holder[0];
+    sector(index)->tlast_cycle = cycle;
+    release_slot(index);
+}
+
+/* FRAMING HOOKS */
+void twin_on_mark(twin_read_t *read, int64_t first_bit)
+{
+    (void)read;
+    twin.read_sector = twin.marks++;
+    sector(twin.read_sector)->first_bit = first_bit;
+    twin.events[EVT_SYNC_FOUND]++;
+}
+
+void twin_on_timeout(twin_read_t *read)
+{
+    (void)read;
+    twin.events[EVT_SYNC_TIMEOUT]++;
+}
+
+void twin_on_abort(twin_read_t *read)
+{
+    twin_sector_t *s = sector(twin.read_sector);
+
+    (void)read;
+    s->frame_state = SECTOR_ABORTED;
+    twin.events[EVT_ABORT]++;
+    if (s->holds_slot) {
+        /* the drop is still owed to the next delivered sector */
+        twin.dropped_since_delivery |= s->overrun_before;
+        s->overrun_before = 0;
+        release_slot(twin.read_sector);
+    }
+}
+
+void twin_on_sector_end(twin_read_t *read, int64_t last_bit)
+{
+    twin_sector_t *s = sector(twin.read_sector);
+
+    s->data = malloc(TWIN_USER_BYTES);
+    if (!s->data)
+        abort();
+    s->fail = twin_decode_field(read->sync.field, read->sync.mark_level, s->data);
+    s->last_tap_cycle = twin_last_tap_cycle(read, last_bit);
+    s->frame_state = SECTOR_FRAMED;
+    twin.events[EVT_SECTOR_END]++;
+
+    twin.request_cycle = s->last_tap_cycle + TWIN_B2B_REQ_DELAY;
+    if (twin.request_cycle <= twin.cycle)
+        twin_on_internal_error("back-to-back request framed too late");
+    twin_stream_sector_start(read, last_bit);
+    try_deliver(twin.read_sector);
+}
+
+void twin_on_internal_error(const char *what)
+{
+    if (twin.internal_errors++ < 10)
+        fprintf(stderr, "tcr_twin: cycle %lld: %s\n", (long long)twin.cycle, what);
+}
+
+/* SECTOR START */
+static void sync_settings(twin_read_t *read)
+{
+    read->sync.qual_len = twin.regs.sync_qual;
+    read->sync.acq_limit = twin.regs.sync_acq_limit;
+    read->sync.search_window = twin.regs.sync_window;
+}
+
+static void zone_error(twin_read_t *read)
+{
+    twin.events[EVT_ZONE_ERROR]++;
+    read->sync.state = SYNC_WAIT_GATE_LOW;
+    read->stopped = 1;
+}
+
+static void read_start_request(int zone)
+{
+    twin_read_t *read = &twin.read;
+    twin_fields_t fields;
+
+    if (!twin_regs_snapshot(&twin.regs, twin.cycle, zone, &fields)) {
+        zone_error(read);
+        return;
+    }
+    read->omega = fields.omega;
+    read->phase0 = fields.start_phase;
+    read->eq_now = fields;
+    read->det_now = fields;
+    read->timing_valid = 1;
+    sync_settings(read);
+}
+
+static void back_to_back_request(int zone)
+{
+    twin_read_t *read = &twin.read;
+    twin_fields_t fields;
+
+    if (!twin_regs_snapshot(&twin.regs, twin.cycle, zone, &fields)) {
+        read->eq_switch = -1;
+        read->det_switch = -1;
+        read->dead_from = read->blank_from;
+        zone_error(read);
+        return;
+    }
+    read->eq_next = fields;
+    read->eq_next_known = 1;
+    read->det_next = fields;
+    read->det_next_known = 1;
+    sync_settings(read);
+}
+
+/* RESET */
+static void clear_sectors(void)
+{
+    for (int i = 0; i < twin.sector_count; i++)
+        free(twin.sectors[i].data);
+    twin.sector_count = 0;
+    twin.marks = 0;
+    twin.seen = 0;
+    twin.slots_busy = 0;
+    twin.dropped_since_delivery = 0;
+    twin.queue_head = 0;
+    twin.queue_tail = 0;
+    twin.last_queued = -1;
+    twin.read_sector = -1;
+}
+
+static void block_reset(void)
+{
+    long long mismatches = twin.regs.pslverr_mismatches;
+
+    clear_sectors();
+    twin_regs_reset(&twin.regs);
+    twin.regs.pslverr_mismatches = mismatches;
+    memset(&twin.read, 0, sizeof twin.read);
+    twin.request_cycle = -1;
+    memset(twin.events, 0, sizeof twin.events);
+}
+
+void tcr_twin_reset(void)
+{
+    twin.initialized = 1;
+    block_reset();
+    twin.cycle = 0;
+    twin.internal_errors = 0;
+    twin.unmatched_tlast = 0;
+    twin.regs.pslverr_mismatches = 0;
+}
+
+/* CYCLE */
+void tcr_twin_cycle(int rst_n, long long adc_word, int read_gate, int zone_sel, int apb_write,
+                    int paddr, unsigned int pwdata, int pstrb, int pslverr, int tlast_accepted,
+                    int sync_found_seen)
+{
+    twin_read_t *read = &twin.read;
+
+    if (!twin.initialized)
+        tcr_twin_reset();
+
+    int64_t cycle = twin.cycle;
+
+    if (!rst_n) {
+        block_reset();
+        twin.cycle++;
+        return;
+    }
+
+    /* read gate */
+    if (!read->active) {
+        if (read_gate)
+            twin_stream_begin(read, cycle);
+    } else if (read->fall_cycle < 0 && !read_gate) {
+        read->fall_cycle = cycle;
+    }
+
+    /* snapshot requests */
+    if (read->active && cycle == read->start_cycle + TWIN_RISE_REQ_DELAY)
+        read_start_request(zone_sel & 15);
+    if (cycle == twin.request_cycle) {
+        twin.request_cycle = -1;
+        /* only while the gate has stayed high through the request cycle */
+        if (read->active && read->fall_cycle < 0)
+            back_to_back_request(zone_sel & 15);
+    }
+
+    /* bit stream */
+    if (read->active) {
+        twin_stream_adc(read, cycle, adc_word);
+        twin_stream_advance(read, cycle);
+        if (read->fall_cycle >= 0 && cycle == read->fall_cycle + TWIN_FLUSH_CYCLES) {
+            twin_stream_finish(read);
+            read->active = 0;
+            twin_regs_release(&twin.regs, cycle + 1);
+        }
+    }
+
+    /* buffer slots: a slot freed by this cycle's tlast is still busy for this cycle's mark */
+    if (sync_found_seen)
+        mark_seen();
+    if (tlast_accepted)
+        tlast_seen(cycle);
+
+    /* register writes take effect after their access cycle */
+    if (apb_write)
+        twin_regs_write(&twin.regs, cycle, (uint32_t)paddr, pwdata, pstrb, pslverr);
+
+    twin.cycle++;
+}
+
+/* PREDICTIONS */
+static twin_sector_t *head(void)
+{
+    if (twin.queue_head == twin.queue_tail)
+        return NULL;
+    return &twin.sectors[twin.queue[twin.queue_head]];
+}
+
+int tcr_twin_pending(void)
+{
+    return twin.queue_tail - twin.queue_head;
+}
+
+void tcr_twin_pop(void)
+{
+    twin_sector_t *s = head();
+    if (!s)
+        return;
+    free(s->data);
+    s->data = NULL;
+    twin.queue_head++;
+}
+
+long long tcr_twin_first_beat_cycle(void)
+{
+    twin_sector_t *s = head();
+    if (!s)
+        return -1;
+
+    int64_t first = s->last_tap_cycle + TWIN_LATENCY;
+    if (s->previous >= 0) {
+        int64_t tlast = twin.sectors[s->previous].tlast_cycle;
+        if (tlast >= 0 && tlast + 1 > first)
+            first = tlast + 1;
+    }
+    return first;
+}
+
+int tcr_twin_byte(int i)
+{
+    twin_sector_t *s = head();
+    if (!s || !s->data || i < 0 || i >= TWIN_USER_BYTES)
+        return -1;
+    return s->data[i];
+}
+
+int tcr_twin_fail(void)
+{
+    twin_sector_t *s = head();
+    return s ? s->fail : 0;
+}
+
+int tcr_twin_corrected(void)
+{
+    return 0;
+}
+
+int tcr_twin_erasures(void)
+{
+    return 0;
+}
+
+int tcr_twin_seq(void)
+{
+    twin_sector_t *s = head();
+    return s ? (int)((s - twin.sectors) & 0xFFFF) : -1;
+}
+
+int tcr_twin_overrun_before(void)
+{
+    twin_sector_t *s = head();
+    return s ? s->overrun_before : 0;
+}
+
+long long tcr_twin_first_bit(void)
+{
+    twin_sector_t *s = head();
+    return s ? s->first_bit : -1;
+}
+
+int tcr_twin_event_count(int kind)
+{
+    if (kind < 0 || kind >= EVENT_KINDS)
+        return 0;
+    return (int)twin.events[kind];
+}
+
+long long tcr_twin_cycle_count(void)
+{
+    return twin.cycle;
+}
+
+long long tcr_twin_debug_count(int kind)
+{
+    switch (kind) {
+    case 0:
+        return twin.regs.pslverr_mismatches;
+    case 1:
+        return twin.internal_errors;
+    case 2:
+        return twin.unmatched_tlast;
+    default:
+        return 0;
+    }
+}

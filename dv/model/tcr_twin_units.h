@@ -1,0 +1,147 @@
+#ifndef TCR_TWIN_UNITS_H
+#define TCR_TWIN_UNITS_H
+
+#include <stdint.h>
+
+/* CONSTANTS */
+#define TWIN_ZONES 16
+#define TWIN_ZONE_PARTS 32 /* 32-bit parts of a 1,024-bit zone */
+#define TWIN_ITR_START_DELAY 20
+#define TWIN_FLUSH_CYCLES 8
+#define TWIN_RISE_REQ_DELAY 1
+#define TWIN_B2B_REQ_DELAY 8
+#define TWIN_EQ_SWITCH_WORDS 32
+#define TWIN_DET_READY_READ 16
+#define TWIN_DET_READY_B2B 48
+#define TWIN_LATENCY 1344
+#define TWIN_FIELD_BITS 44075
+#define TWIN_USER_BYTES 4096
+#define TWIN_SYNC_MARK 0xB6CD58u
+#define TWIN_SYNC_MAX_ERR 2
+
+#define TWIN_ADC_RING 16
+#define TWIN_BIT_RING 64
+#define TWIN_NEVER INT64_MAX
+
+/* ZONE FIELDS */
+typedef struct {
+    uint32_t part[TWIN_ZONE_PARTS]; /* zone bits 32i to 32i + 31 */
+} twin_zone_t;
+
+typedef struct {
+    int64_t omega;
+    int64_t start_phase;
+    int eq_tap[10];
+    int eq_gain;
+    int eq_dc;
+    int slice_thr;
+    int det_q[3][3];
+    int det_thr[2][5];
+    int resp[5];
+    uint32_t dtab[2];
+    int32_t threshold[16][5]; /* T[h][b], 2^-7 output LSB */
+} twin_fields_t;
+
+void twin_fields_decode(const twin_zone_t *zone, twin_fields_t *fields);
+
+/* REGISTERS AND ZONE TABLE */
+typedef struct {
+    twin_zone_t shadow[TWIN_ZONES];
+    twin_zone_t active[TWIN_ZONES];
+    uint32_t zone_valid;
+    uint32_t pending;                   /* commit not yet applied to the active bank here */
+    int64_t clear_earliest[TWIN_ZONES]; /* pending bit clears in this range of cycles */
+    int64_t clear_latest[TWIN_ZONES];
+    int in_use;
+    uint32_t sync_qual;
+    uint32_t sync_acq_limit;
+    uint32_t sync_window;
+    long long pslverr_mismatches;
+} twin_regs_t;
+
+void twin_regs_reset(twin_regs_t *regs);
+void twin_regs_write(twin_regs_t *regs, int64_t cycle, uint32_t addr, uint32_t data, int strb,
+                     int pslverr);
+int twin_regs_snapshot(twin_regs_t *regs, int64_t cycle, int zone, twin_fields_t *fields);
+void twin_regs_release(twin_regs_t *regs, int64_t cycle);
+
+/* SYNC AND FRAMING */
+enum { SYNC_IDLE, SYNC_ACQUIRE, SYNC_SEARCH, SYNC_DATA, SYNC_WAIT_GATE_LOW };
+
+typedef struct {
+    int state;
+    int64_t acquire_first;
+    unsigned run;
+    int64_t qual_bit;
+    int64_t data_first;
+    int64_t data_last;
+    int mark_level;
+    uint32_t nrzi; /* NRZI of the latest 24 decisions, latest in bit 0 */
+    unsigned qual_len;
+    unsigned acq_limit;
+    unsigned search_window;
+    unsigned char field[TWIN_FIELD_BITS];
+} twin_sync_t;
+
+/* READ STREAM */
+typedef struct {
+    int active;
+    int64_t start_cycle;
+    int64_t fall_cycle; /* -1 while the gate is high */
+    int timing_valid;
+    int stopped;
+    int ended;
+    int64_t omega;
+    int64_t phase0;
+
+    int8_t adc[TWIN_ADC_RING][8]; /* word w at (w + 1) mod ring */
+    int64_t next_word;            /* next word to interpolate */
+
+    int y[TWIN_BIT_RING];
+    int z[TWIN_BIT_RING];
+    int tentative[TWIN_BIT_RING];
+    int decision[TWIN_BIT_RING];
+    unsigned char gate[TWIN_BIT_RING];
+
+    twin_fields_t eq_now;
+    twin_fields_t eq_next;
+    int64_t eq_switch;
+    int eq_next_known;
+
+    twin_fields_t det_now;
+    twin_fields_t det_next;
+    int64_t det_word;
+    int64_t det_switch;
+    int det_next_known;
+    int64_t blank_from; /* words not ready */
+    int64_t blank_to;
+    int64_t dead_from;
+    unsigned history; /* bit i - 1 is the decision of bit k - i */
+
+    twin_sync_t sync;
+} twin_read_t;
+
+int64_t twin_last_tap_cycle(const twin_read_t *read, int64_t bit);
+void twin_stream_begin(twin_read_t *read, int64_t cycle);
+void twin_stream_adc(twin_read_t *read, int64_t cycle, long long adc_word);
+void twin_stream_advance(twin_read_t *read, int64_t cycle);
+void twin_stream_finish(twin_read_t *read);
+void twin_stream_sector_start(twin_read_t *read, int64_t last_bit);
+
+void twin_sync_word(twin_read_t *read, int64_t word, int ready);
+
+/* Hooks from framing into the sector bookkeeping. */
+void twin_on_mark(twin_read_t *read, int64_t first_bit);
+void twin_on_timeout(twin_read_t *read);
+void twin_on_abort(twin_read_t *read);
+void twin_on_sector_end(twin_read_t *read, int64_t last_bit);
+void twin_on_internal_error(const char *what);
+
+/* MODULATION DECODER AND RS SYNDROMES */
+int twin_decode_field(const unsigned char *field, int mark_level, unsigned char *bytes);
+
+/* Debug counters, not in the DPI set: 0 pslverr differing from the twin's own
+   prediction, 1 internal errors, 2 tlast acceptances with no slot holder. */
+long long tcr_twin_debug_count(int kind);
+
+#endif
