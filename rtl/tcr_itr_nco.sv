@@ -31,6 +31,7 @@ module tcr_itr_nco
   // first bit of the word, from its sample 0
   pos_t first_q;
   pos_t next_first;
+  pos_t next_pos;
 
   pos_t step_q     [STEPS];
   pos_t lane_pos   [STEPS];
@@ -62,7 +63,17 @@ module tcr_itr_nco
   end
 
   // ACCUMULATOR
-  assign next_first = lane_pos[count] - WORD_SPAN;
+  // Explicit select so that no count value reads past the last step.
+  always_comb begin
+    next_pos = lane_pos[STEPS-1];
+    for (int j = 0; j < STEPS; j++) begin
+      if (count == COUNT_W'(j)) begin
+        next_pos = lane_pos[j];
+      end
+    end
+  end
+
+  assign next_first = next_pos - WORD_SPAN;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
