@@ -223,8 +223,10 @@ q div 4 of interleave q mod 4. So disk symbol p (0 to 3,439) is, in its
 interleave, the coefficient of x^(859 - p div 4).
 
 These conventions are those of the Python package galois with
-``GF(2**10, irreducible_poly=0x409)`` and ``ReedSolomon(860, 820, field=...)``
-(first consecutive root 1), which cross-checks the reference model.
+``GF(2**10, irreducible_poly=0x409)`` and first consecutive root 1, which
+cross-checks the reference model. galois does not build RS(860, 820) directly,
+because GF(2^10) has no element of order 860, so the cross-check uses its
+RS(1023, 983) shortened to 820 data symbols, which is the same code.
 
 Modulation code
 ~~~~~~~~~~~~~~~

@@ -1,0 +1,145 @@
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "tcr_rs.h"
+
+#define LINE_LENGTH 16384
+
+static int passed;
+static int failed;
+
+static void check(int ok, int line, const char *what)
+{
+    if (ok) {
+        passed++;
+        return;
+    }
+    failed++;
+    fprintf(stderr, "FAIL: line %d: %s\n", line, what);
+}
+
+/* Reads count values in the given base; returns how many were read. */
+static int parse(char **cursor, int *values, int count, int base)
+{
+    int n = 0;
+    while (n < count) {
+        char *end;
+        long value = strtol(*cursor, &end, base);
+        if (end == *cursor)
+            break;
+        values[n++] = (int)value;
+        *cursor = end;
+    }
+    return n;
+}
+
+static int all_zero(const int *values, int count)
+{
+    for (int i = 0; i < count; i++)
+        if (values[i])
+            return 0;
+    return 1;
+}
+
+int main(int argc, char **argv)
+{
+    const char *path = argc > 1 ? argv[1] : "dv/tests/cases/rs_vectors.txt";
+    FILE *file = fopen(path, "r");
+    if (!file) {
+        perror(path);
+        return 2;
+    }
+
+    static char line[LINE_LENGTH];
+    static int codeword[TCR_RS_N];
+    static int received[TCR_RS_N];
+    static int decoded[TCR_RS_N];
+    static int erased[TCR_RS_N];
+    int check_symbols[TCR_RS_PARITY];
+    int syndrome[TCR_RS_PARITY];
+    int expected[TCR_RS_PARITY + 1];
+    int number = 0;
+    int codewords = 0;
+    int words = 0;
+
+    while (fgets(line, sizeof line, file)) {
+        number++;
+        if (line[0] == '#' || line[0] == '\n')
+            continue;
+        char *cursor = strchr(line, ' ');
+        if (!cursor) {
+            check(0, number, "malformed line");
+            continue;
+        }
+        *cursor++ = '\0';
+
+        if (!strcmp(line, "generator")) {
+            const int *g = tcr_rs_generator();
+            int ok = parse(&cursor, expected, TCR_RS_PARITY + 1, 16) == TCR_RS_PARITY + 1;
+            for (int i = 0; ok && i <= TCR_RS_PARITY; i++)
+                ok = g[i] == expected[i];
+            check(ok, number, "generator polynomial");
+
+        } else if (!strcmp(line, "codeword")) {
+            check(parse(&cursor, codeword, TCR_RS_N, 16) == TCR_RS_N, number, "codeword length");
+            tcr_rs_encode(codeword, check_symbols);
+            check(!memcmp(check_symbols, codeword + TCR_RS_K, sizeof check_symbols), number,
+                  "check symbols");
+            tcr_rs_syndromes(codeword, syndrome);
+            check(all_zero(syndrome, TCR_RS_PARITY), number, "syndromes of a codeword");
+            codewords++;
+
+        } else if (!strcmp(line, "received")) {
+            check(parse(&cursor, received, TCR_RS_N, 16) == TCR_RS_N, number, "received length");
+            memset(erased, 0, sizeof erased);
+
+        } else if (!strcmp(line, "erasures")) {
+            int count;
+            int position;
+            parse(&cursor, &count, 1, 10);
+            for (int i = 0; i < count && parse(&cursor, &position, 1, 10) == 1; i++)
+                erased[position] = 1;
+
+        } else if (!strcmp(line, "syndromes")) {
+            check(parse(&cursor, expected, TCR_RS_PARITY, 16) == TCR_RS_PARITY, number,
+                  "syndrome count");
+            tcr_rs_syndromes(received, syndrome);
+            check(!memcmp(syndrome, expected, sizeof syndrome), number, "syndromes of a received word");
+
+        } else if (!strcmp(line, "decoded")) {
+            int corrected;
+            parse(&cursor, &corrected, 1, 10);
+            check(parse(&cursor, decoded, TCR_RS_N, 16) == TCR_RS_N, number, "decoded length");
+
+            int errors = 0;
+            int erasures = 0;
+            int changed = 0;
+            for (int j = 0; j < TCR_RS_N; j++) {
+                erasures += erased[j];
+                errors += !erased[j] && received[j] != codeword[j];
+                changed += !erased[j] && received[j] != decoded[j];
+            }
+            if (corrected < 0) {
+                check(!memcmp(decoded, received, sizeof decoded), number, "failed word kept");
+            } else {
+                tcr_rs_syndromes(decoded, syndrome);
+                check(all_zero(syndrome, TCR_RS_PARITY), number, "syndromes of the decoding");
+                check(changed == corrected, number, "error count of the decoding");
+            }
+            if (2 * errors + erasures <= TCR_RS_PARITY)
+                check(corrected == errors && !memcmp(decoded, codeword, sizeof decoded), number,
+                      "decoding within reach");
+            words++;
+
+        } else {
+            check(0, number, "unknown record");
+        }
+    }
+    fclose(file);
+
+    check(codewords > 0 && words > 0, number, "vectors present");
+    printf("tcr_rs_check: %d codewords, %d received words\n", codewords, words);
+    printf("tcr_rs_check: %d passed, %d failed\n", passed, failed);
+    return failed != 0;
+}
