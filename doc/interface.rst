@@ -533,8 +533,23 @@ for +1. The hypothesis of bit k is formed from the block's own decisions.
 Before the first decision of a read, the previous decisions are taken as 0
 (level -1).
 
-The reliability of each bit is 15 in this release (hard decisions). The soft
-output is not built yet.
+Reliability
+~~~~~~~~~~~
+
+The soft output is not built yet, and in this release every bit's reliability
+is 15. Once built, it follows these rules. With h the hypothesis that the mux
+chain selected for bit k, c its case and y its comparator code, boundary b
+bounds the decision if flipping y_b alone changes it, that is if bit y and bit
+y XOR 2^b of ``dtab[c]`` differ. Its scaled margin is
+
+   μ_b = min(15, (|F_m(b)(k) - T[h][b]|·rel_scale[b]) >> (7 + rel_shift))
+
+and the bit's reliability is the smallest μ_b over the bounding boundaries, or
+15 if none bounds it. Error propagation then limits it: if the decision under
+the hypothesis h XOR 1 (the previous decision flipped) differs from the
+decision under h, the reliability is at most the previous bit's reliability.
+Zero is the least reliable value. A bit of a word that is not ready has
+reliability 0.
 
 The detector's words are marked not ready from a sector start until its
 threshold table has been expanded from the new snapshot, and sync and framing
@@ -596,7 +611,27 @@ The field's bits are converted to NRZI with the mark's last decision as the
 previous level, cut into 5-bit codewords, decoded with the table above, and
 every 41st codeword is removed as the EDC parity word after the block check.
 Nibbles form the symbols in disk order. Symbols reach the RS decoder at most one
-per cycle. Erasure marking is not built yet: the erasure lists are empty.
+per cycle, each EDC block's 16 symbols after its parity word has been checked,
+in symbol order.
+
+Erasure marking is not built yet: the erasure lists are empty. Once built, it
+follows these rules.
+
+- A codeword's reliability is the lowest reliability of its five bits. A
+  symbol's score is the lowest reliability of the codewords that carry any of
+  its bits (three codewords, because a symbol spans 2.5 nibbles).
+- A symbol is a candidate if its block failed the EDC check and its score is at
+  most ``ERASE_CFG.thr_edc``, or its score is at most ``ERASE_CFG.thr_low``, or
+  an invalid codeword carries any of its bits.
+- Each interleave keeps a list of at most ``ERASE_CFG.cap`` candidates (40 if
+  the field is larger). Candidates are offered in symbol order. While the list
+  is not full a candidate is appended. When it is full, a candidate replaces the
+  entry with the highest score only if its own score is strictly lower. Among
+  entries of equal highest score the latest offered one is replaced. Ties
+  therefore keep the earlier symbols.
+- Pad symbols are treated like every other symbol.
+- The lists go to the RS decoder with the sector's last symbol and are cleared
+  at each sector start and on an abort.
 
 Reed-Solomon decoder and output
 -------------------------------

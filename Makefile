@@ -1,0 +1,67 @@
+BUILD ?= build
+CC ?= gcc
+CFLAGS ?= -O2 -Wall -Wextra
+PYTHON ?= python3
+SEED ?= 1
+
+include tools/tools.mk
+
+RTL_F := rtl/tcr.f
+SIM_F := rtl/tcr_sim.f
+MODEL_C := $(filter-out %_selftest.c %_check.c,$(wildcard dv/model/*.c))
+
+.PHONY: all lint test elab synth mutants model-test unit-test top-test rs-vectors zone-cases interp-table clean
+
+all: lint test elab
+
+# LINT
+lint:
+	verilator --lint-only -Wall --top-module tcr_top rtl/tcr_lint.vlt -f $(SIM_F)
+	slang --top tcr_top -f $(SIM_F)
+
+# ELABORATION
+elab:
+	mkdir -p $(BUILD)/elab
+	$(ELAB_CMD)
+
+# SYNTHESIS
+synth:
+	mkdir -p $(BUILD)/synth
+	$(SYNTH_CMD)
+	cat $(BUILD)/synth/units.txt
+
+# TESTS
+test: model-test unit-test top-test
+
+model-test:
+	mkdir -p $(BUILD)/model
+	$(CC) $(CFLAGS) -Idv/model -Isw -o $(BUILD)/model/chan_selftest dv/model/tcr_chan_selftest.c $(MODEL_C) -lm
+	$(BUILD)/model/chan_selftest
+	$(CC) $(CFLAGS) -Idv/model -Isw -o $(BUILD)/model/twin_selftest dv/model/tcr_twin_selftest.c $(MODEL_C) -lm
+	$(BUILD)/model/twin_selftest
+	$(CC) $(CFLAGS) -Idv/model -Isw -o $(BUILD)/model/rs_check dv/model/tcr_rs_check.c $(MODEL_C) -lm
+	$(BUILD)/model/rs_check dv/tests/cases/rs_vectors.txt
+
+unit-test:
+	BUILD=$(BUILD) scripts/run_unit.sh
+
+top-test:
+	BUILD=$(BUILD) scripts/run_tests.sh dv/tests.list
+
+# MUTANTS
+mutants:
+	BUILD=$(BUILD) $(PYTHON) scripts/mutants.py run --table dv/mutants.tsv
+
+# GENERATED FILES
+rs-vectors:
+	$(PYTHON) scripts/gen_rs_vectors.py
+
+zone-cases:
+	$(PYTHON) scripts/gen_zone_cases.py
+
+interp-table:
+	$(PYTHON) scripts/gen_interp_table.py
+	verible-verilog-format --inplace rtl/tcr_interp_pkg.sv
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,136 @@
+Tucuman-RDC architecture
+========================
+
+The block is the read data path of one disk channel. It takes eight ADC
+samples per clock behind the analog front end and delivers corrected
+4,096-byte sectors. There is one clock, the ADC clock divided by eight, and one
+synchronous reset. The drive controller's sequencer runs on the same clock, so
+the block has no clock crossing.
+
+Data flow
+---------
+
+::
+
+   adc_data ──► tcr_itr ──► tcr_eq ──► tcr_det ──► tcr_sync ──► tcr_moddec ──► tcr_rsdec ──► m_axis_*
+   read_gate    interp.     FIR,       WSSD,       preamble,    4b/5b, EDC,     syndromes,     sts_*
+                NCO,        gain, DC,  16-hyp.     mark,        symbols         CRC, slots,
+                gearbox     slicer     mux chain   framing                      output at L
+                   ▲                                  │ sync position
+                   └──────────────────────────────────┘
+                tcr_regs: APB4, zone table (shadow, active), snapshot, counters
+
+Every unit from the gearbox on takes one word of eight bits per clock while
+``valid`` is high. A word keeps its index through the chain, so word n at the
+detector holds the decisions of the bits that were word n at the
+interpolator. Only the AXI4-Stream output has flow control. A sector that
+finds no free buffer slot is dropped whole and reported.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 45 20 20
+
+   * - Unit
+     - Job
+     - In
+     - Out
+   * - ``tcr_itr``
+     - 64-phase 8-tap interpolation on eight lanes, NCO, gearbox from seven
+       or eight bits to full words, read gate and flush, sector starts,
+       last-bit timing reference
+     - ADC words
+     - ``tcr_sample_if``
+   * - ``tcr_eq``
+     - 10-tap FIR per lane, gain, DC offset, ternary slicer
+     - samples
+     - ``tcr_eq_if``
+   * - ``tcr_det``
+     - Whitening signal space detector, threshold table per hypothesis, mux
+       chain, ready marking
+     - equalized words
+     - ``tcr_det_if``
+   * - ``tcr_sync``
+     - Qualification, correlator, search window, sector state machine,
+       framing and events
+     - decisions
+     - ``tcr_frame_if``
+   * - ``tcr_moddec``
+     - NRZI, rate-4/5 decode, EDC check, symbols in block order
+     - framed words
+     - ``tcr_sym_if``
+   * - ``tcr_rsdec``
+     - Syndromes, two buffer slots, CRC pass, output at L with status
+     - symbols
+     - AXI4-Stream
+   * - ``tcr_regs``
+     - APB4 slave, zone table, snapshot, counters
+     - APB, events
+     - ``tcr_snap_if``, ``tcr_cfg_if``
+
+Sector timing
+-------------
+
+The read gate is sampled only in ``tcr_itr``. Each bit carries a gate flag
+that tells whether the gate was still high in the cycle whose ADC word held the
+bit's last interpolation tap. That cycle, c(k), is also the reference for the
+output latency. The timing unit knows the sector's last data bit thousands of
+clocks ahead from the sync position, pulses ``last_ref`` a fixed eight cycles
+after c(k_last), and the decoder counts L from that pulse. The word stream can
+then take any number of empty cycles without moving the first beat.
+
+The gearbox emits words that mix bits of two interpolation cycles. We carry the
+interpolation cycle per bit rather than a flag per word, because the lane of
+the last bit decides which cycle is its own.
+
+Zone snapshot
+-------------
+
+The register unit keeps 16 zones in two single-port SRAM banks. Software
+writes the shadow bank and commits. Each sector start takes one snapshot of
+the zone selected then, so every unit of a sector runs with one version of the
+coefficients. Units change over to the new snapshot on fixed words after the
+sector start rather than on cycles. A back-to-back sector therefore gives the
+same results whatever the snapshot's exact timing, and the bit-exact twin can
+follow it.
+
+Decode schedule
+---------------
+
+Symbols reach the decoder as the modulation decoder releases each EDC block,
+so the syndromes are ready about 60 cycles after the last bit. The correction
+engine will take the syndromes and erasure lists, correct the slot in place
+and leave the CRC pass to run over corrected data. Every step has a fixed
+worst-case time and the first beat waits for L = 1,344 cycles after c(k_last),
+so the latency does not depend on the error pattern. In this release the
+decoder flags any sector with a nonzero syndrome.
+
+RAMs
+----
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Shape
+     - Macro
+   * - Buffer slots 0 and 1
+     - 2 × 256 × 128
+     - ``fakeram_256x128``
+   * - Zone table, shadow and active
+     - 2 × 64 × 256
+     - ``fakeram7_64x256``
+
+Each RAM sits behind ``tcr_ram_sp``, and rtl/sim holds our behavioral models
+of the macros. Everything else is in flops.
+
+Verification
+------------
+
+A C reference model is driven over DPI. Its writer builds sectors from user
+data (CRC, RS encoding, modulation and EDC words, sync mark, preamble), its
+channel renders them through a Lorentzian response with noise and an ADC, and
+its bit-exact twin follows the specification to predict every delivered byte,
+status and first-beat cycle from the port activity alone. Reed-Solomon
+encoding is cross-checked against the Python package galois, and a NumPy script
+designs each zone's equalizer and detector coefficients into committed case
+files. The SystemVerilog testbench runs the top-level tests against both.

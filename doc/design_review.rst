@@ -1,0 +1,127 @@
+Design review findings
+======================
+
+The plan was reviewed before any RTL by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and reported
+faults they could show. A second reading of the plan and the requirements
+added the S cases. Each fix below is part of the architecture and of
+doc/interface.rst. The last column names the top-level test (``+TEST=`` name in
+dv/tests.list) or run that covers the case, or says plainly that nothing covers
+it yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - 40 erasures and one error outside them pass every RS check, so a wrong
+       sector goes out unflagged
+     - high
+     - CRC-32 of the user data in the pad field, checked on the corrected slot
+       before the first beat
+     - CRC pass built and run in ``corrupt_symbol``. The 40 + 1 case needs the
+       correction engine and is not covered yet
+   * - R2
+     - Gate falling just after the last bit aborts a whole sector, or leaves
+       look-ahead words undrained so the sector never completes
+     - high
+     - Gate sampled once and carried per bit, fixed flush, abort only if the
+       gate fell in or before the last bit's last-tap cycle, lists and
+       syndromes cleared on abort
+     - ``gate_fall_sweep``
+   * - R3
+     - Overrun-before flag lands on a sector that precedes the loss
+     - medium
+     - Flag on the next sector accepted into a slot, sequence number counts
+       every mark found
+     - ``overrun``
+   * - R4
+     - A zone rewrite or a unit's load between APB writes runs a sector with
+       mixed coefficient versions
+     - medium
+     - Shadow and active banks, commit, one snapshot per sector, validity
+       checked at every sector start, table cleared after reset
+     - ``apb_commit_b2b``, ``invalid_zone``
+   * - R5
+     - Output latency takes two values because the gearbox holds some bits a
+       clock
+     - medium
+     - L counted from the ADC cycle of the last bit's last tap
+     - ``latency`` (many phases and start cycles)
+   * - R6
+     - Timing acquisition from a random phase needs 105 to 150 clocks, the
+       preamble lasts 32
+     - high
+     - Zero-phase start, short acquisition loop, nominal preamble 512 bits
+     - Not covered yet: the timing loop is not built
+   * - R7
+     - EDC-dependent candidates arrive 16 at once and after the lists were to
+       be handed off
+     - medium
+     - Hold each block's symbols until its parity word is checked, release one
+       per cycle, hand off after the last block
+     - Release order built. The erasure lists are not built, so not covered yet
+   * - R8
+     - A back-to-back zone switch to another bit rate cannot be followed in the
+       gap
+     - medium
+     - A back-to-back switch keeps the rate, a rate change needs the gate low
+     - ``zone_switch_b2b`` (one rate). Rate change across a low gate not
+       covered yet
+   * - R9
+     - After a missed mark the search re-arms over data and falsely qualifies
+     - medium
+     - Timeout waits for the read to end, with exactly one event
+     - ``timeout_gate_held``
+   * - R10
+     - Reset in mid-packet leaves the AXI4-Stream packet open at a receiver
+       that was not reset
+     - medium
+     - ``m_axis_tvalid`` low in every reset cycle, receiver shares the reset
+     - ``reset_mid_output``
+   * - R11
+     - 384 MHz constraint is 13 ps longer than the outermost zone's ADC clock
+       divided by eight
+     - low
+     - Clock constrained at 2,590 ps
+     - Not run yet: synthesis is not in the flow yet
+   * - S1
+     - A back-to-back sector gets no zero-phase start, and the loop runs on the
+       gap at acquisition gain, so a sector written at another phase can miss
+       sync
+     - high
+     - Loops hold after every sector start until the preamble is detected,
+       then a zero-phase start that keeps the frequency
+     - Rule in the specification. Not covered yet: the loop is not built
+   * - S2
+     - The ternary slicer ignores the response tail, so LMS and the tracking
+       detector see errors on a clean signal and drift
+     - medium
+     - Full response g0 to g4 in the zone, errors formed from detector
+       decisions through it
+     - Response field built and used by the detector. Adaptation not built, so
+       not covered yet
+   * - S3
+     - A shadow write after a pending commit is copied with the older words,
+       so a sector runs a half-applied update
+     - medium
+     - Shadow writes to a pending zone get ``pslverr``, pending bits readable
+     - ``registers``, ``apb_commit_b2b``
+   * - S4
+     - One waited flag per word cannot tell which clock interpolated the last
+       bit, so L varies with the lane of the last bit
+     - medium
+     - L defined per bit from its own last-tap cycle, the timing unit tracks it
+       per lane
+     - ``latency``
+   * - S5
+     - Clamping only the loop integrator lets a proportional correction put a
+       ninth bit into one clock
+     - medium
+     - Total step clamped to [1, 8/7), zero-phase start moves only forward
+     - Rule in the specification. Not covered yet: the loop is not built

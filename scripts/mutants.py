@@ -1,0 +1,178 @@
+#!/usr/bin/env python3
+"""Draw and run one-line RTL mutants.
+
+draw: picks lines with shuf from the units' RTL, half from control logic,
+and appends rows to the table; existing rows are never redrawn.
+run: applies each active row to a copy of the tree and runs its test there.
+A row is killed only when its test fails after the mutant built.
+"""
+import argparse
+import os
+import re
+import shutil
+import subprocess
+import sys
+
+UNITS = ["itr", "eq", "det", "sync", "moddec", "rsdec", "regs"]
+HEADER = "id\tunit\tkind\tfile\told\tnew\ttest"
+
+# Fault operators, tried in this order on a drawn line.
+OPERATORS = [
+    ("negate condition", re.compile(r"\bif \((.*)\) begin"), lambda m: f"if (!({m.group(1)})) begin"),
+    ("equal to unequal", re.compile(r" == "), lambda m: " != "),
+    ("unequal to equal", re.compile(r" != "), lambda m: " == "),
+    ("less to less-equal", re.compile(r" < "), lambda m: " <= "),
+    ("greater-equal to greater", re.compile(r" >= "), lambda m: " > "),
+    ("and to or", re.compile(r" && "), lambda m: " || "),
+    ("or to and", re.compile(r" \|\| "), lambda m: " && "),
+    ("plus to minus", re.compile(r" \+ "), lambda m: " - "),
+    ("minus to plus", re.compile(r" - "), lambda m: " + "),
+    ("xor to or", re.compile(r" \^ "), lambda m: " | "),
+    ("bit and to or", re.compile(r" & "), lambda m: " | "),
+    ("set to clear", re.compile(r"<= 1'b1;"), lambda m: "<= 1'b0;"),
+    ("clear to set", re.compile(r"<= 1'b0;"), lambda m: "<= 1'b1;"),
+    ("invert assignment", re.compile(r"(<=|=) ([a-z_][a-z0-9_.\[\]]*);$"), lambda m: f"{m.group(1)} ~{m.group(2)};"),
+]
+
+CONTROL = re.compile(r"\b(if|case|state|valid|ready|start|end|done|busy|count|pending|gate|abort)\b")
+SKIP = re.compile(r"^\s*(//|import|localparam|parameter|input|output|logic|module|endmodule|end\b|begin\b|\)|\(|assert|`)")
+
+
+def unit_of(path):
+    name = os.path.basename(path)
+    for unit in UNITS:
+        if name == f"tcr_{unit}.sv" or name.startswith(f"tcr_{unit}_"):
+            return unit
+    return None
+
+
+def candidates(files):
+    rows = []
+    for path in files:
+        unit = unit_of(path)
+        if unit is None:
+            continue
+        with open(path) as handle:
+            lines = handle.read().splitlines()
+        counts = {}
+        for text in lines:
+            counts[text] = counts.get(text, 0) + 1
+        for text in lines:
+            if SKIP.match(text) or counts[text] != 1:
+                continue
+            for _name, pattern, _ in OPERATORS:
+                if pattern.search(text):
+                    kind = "control" if CONTROL.search(text) else "data"
+                    rows.append((unit, kind, path, text))
+                    break
+    return rows
+
+
+def mutate(text):
+    for name, pattern, make in OPERATORS:
+        match = pattern.search(text)
+        if match:
+            return text[: match.start()] + make(match) + text[match.end() :], name
+    return None, None
+
+
+def shuf(items, count, seed):
+    if count <= 0 or not items:
+        return []
+    source = subprocess.run(["openssl", "enc", "-aes-256-ctr", "-pass", f"pass:{seed}", "-nosalt"],
+                            input=b"\0" * 4096, capture_output=True, check=True).stdout
+    path = "build/mutants/random-source"
+    os.makedirs(os.path.dirname(path), exist_ok=True)
+    with open(path, "wb") as handle:
+        handle.write(source)
+    text = "\n".join(str(index) for index in range(len(items))) + "\n"
+    out = subprocess.run(["shuf", "-n", str(count), f"--random-source={path}"], input=text,
+                         capture_output=True, text=True, check=True).stdout
+    return [items[int(line)] for line in out.split()]
+
+
+def read_table(path):
+    if not os.path.exists(path):
+        return []
+    with open(path) as handle:
+        lines = handle.read().splitlines()
+    return [dict(zip(HEADER.split("\t"), line.split("\t"))) for line in lines[1:] if line.strip()]
+
+
+def write_table(path, rows):
+    with open(path, "w") as handle:
+        handle.write(HEADER + "\n")
+        for row in rows:
+            handle.write("\t".join(row[key] for key in HEADER.split("\t")) + "\n")
+
+
+def draw(args):
+    rows = read_table(args.table)
+    taken = {(row["file"], row["old"]) for row in rows}
+    pool = [item for item in candidates(args.files) if (item[2], item[3]) not in taken]
+    control = [item for item in pool if item[1] == "control"]
+    data = [item for item in pool if item[1] == "data"]
+    half = args.count // 2
+    picked = shuf(control, half, args.seed) + shuf(data, args.count - half, args.seed + 1)
+    for unit, kind, path, text in picked:
+        new, _ = mutate(text)
+        rows.append({"id": f"M{len(rows) + 1:02d}", "unit": unit, "kind": kind, "file": path,
+                     "old": text, "new": new, "test": args.test_for.get(unit, "top")})
+    write_table(args.table, rows)
+
+
+def run(args):
+    rows = read_table(args.table)
+    active = set(args.units.split(",")) if args.units else None
+    failed = 0
+    for row in rows:
+        if active is not None and row["unit"] not in active:
+            continue
+        work = os.path.join(os.environ.get("BUILD", "build"), "mutants", row["id"])
+        shutil.rmtree(work, ignore_errors=True)
+        shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
+        target = os.path.join(work, row["file"])
+        with open(target) as handle:
+            text = handle.read()
+        if text.count(row["old"] + "\n") != 1:
+            print(f"{row['id']}: line gone from {row['file']}")
+            failed += 1
+            continue
+        with open(target, "w") as handle:
+            handle.write(text.replace(row["old"] + "\n", row["new"] + "\n"))
+        build = subprocess.run(["make", "-s", "-C", work, "lint"], capture_output=True)
+        if build.returncode != 0:
+            print(f"{row['id']}: does not build")
+            failed += 1
+            continue
+        result = subprocess.run(["bash", "-c", row["test"]], cwd=work, capture_output=True,
+                                env=dict(os.environ, BUILD="build"))
+        verdict = "killed" if result.returncode != 0 else "SURVIVED"
+        if result.returncode == 0:
+            failed += 1
+        print(f"{row['id']} {row['unit']} {row['kind']}: {verdict}")
+    sys.exit(1 if failed else 0)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--table", required=True)
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--seed", type=int, default=1)
+    draw_parser.add_argument("--test", action="append", default=[], help="unit=command")
+    draw_parser.add_argument("files", nargs="+")
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--table", required=True)
+    run_parser.add_argument("--units", default="")
+    args = parser.parse_args()
+    if args.command == "draw":
+        args.test_for = dict(item.split("=", 1) for item in args.test)
+        draw(args)
+    else:
+        run(args)
+
+
+if __name__ == "__main__":
+    main()
