@@ -1,0 +1,26 @@
+# Commands of the team's simulator and synthesis tool. The Makefile uses only
+# the variables defined here, so a change of tools stays inside this folder.
+
+# SIMULATION
+SIM      ?= poppy sim
+SIM_OPTS ?= --cache $(BUILD)/sim-cache
+SIM_RAND  = --two-state=random:$(1) --two-state-module tcr_top
+
+# ELABORATION CHECK
+# Latches, combinational loops, undriven and multiply driven nets are refused.
+ELAB_CMD = gatesyn lint --top tcr_top --rules chip --no-latches \
+           --ours rtl/sim/fakeram_256x128.sv --ours rtl/sim/fakeram7_64x256.sv \
+           --blackbox fakeram_256x128 --blackbox fakeram7_64x256 \
+           --lists $(BUILD)/elab/ -f rtl/tcr.f
+
+# SYNTHESIS
+# ASAP7 slow corner. Untimed ports and SDC lines that fail stop the run
+# (--no-guess). GUESS-234 stays a warning because it only reports unreset
+# registers that can hold one value and are removed, and it is listed in the log.
+SYNTH_PLATFORM ?= $(FLOW_HOME)/platforms/asap7
+SYNTH_THREADS  ?= $(shell nproc)
+SYNTH_CMD = gatesyn --no-guess --allow GUESS-234 --run-record $(BUILD)/synth/run.json \
+            tools/synth.tcl -f $(RTL_F) -sdc syn/tcr_top.sdc -out $(BUILD)/synth \
+            -platform $(SYNTH_PLATFORM) -threads $(SYNTH_THREADS)
+
+export SIM SIM_OPTS
