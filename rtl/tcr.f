@@ -18,6 +18,9 @@ rtl/tcr_itr.sv
 rtl/tcr_eq.sv
 rtl/tcr_det_table.sv
 rtl/tcr_det.sv
+rtl/tcr_sync_corr.sv
+rtl/tcr_sync.sv
+rtl/tcr_moddec.sv
 rtl/tcr_rsdec_ctrl.sv
 rtl/tcr_rsdec_fill.sv
 rtl/tcr_rsdec_syn.sv

@@ -1,0 +1,167 @@
+// Invariants of sync and framing, bound into tcr_sync.
+module tcr_sync_chk
+  import tcr_pkg::*;
+(
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        in_valid,
+    input logic                        word_valid,
+    input logic                        word_read_start,
+    input sync_state_e                 state_q,
+    input logic        [         15:0] field_rem_q,
+    input logic                        found,
+    input logic                        qualified,
+    input logic                        out_valid,
+    input logic        [    LANES-1:0] out_mask,
+    input logic                        out_first,
+    input logic                        out_last,
+    input logic                        out_abort,
+    input logic                        evt_found,
+    input logic                        evt_timeout,
+    input logic                        evt_sector_end,
+    input logic                        evt_abort,
+    input logic        [BIT_IDX_W-1:0] evt_sync_pos,
+    input logic                        pos_found,
+    input logic        [BIT_IDX_W-1:0] pos_first_bit
+);
+
+  localparam int unsigned WORD_LATENCY = 3;
+
+  // SECTOR TRACKING
+  logic                       in_sector_q;
+  logic                       in_field_q;
+  logic [               15:0] field_bits_q;
+  logic [$clog2(LANES+1)-1:0] mask_bits;
+
+  assign mask_bits = $countones(out_mask);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_sector_q  <= 1'b0;
+      in_field_q   <= 1'b0;
+      field_bits_q <= '0;
+    end else begin
+      if (evt_found) begin
+        in_sector_q <= !(evt_sector_end || evt_abort);
+      end else if (evt_sector_end || evt_abort) begin
+        in_sector_q <= 1'b0;
+      end
+      if (out_valid && out_first) begin
+        in_field_q   <= !(out_last || out_abort);
+        field_bits_q <= 16'(mask_bits);
+      end else if (out_valid && in_field_q) begin
+        in_field_q   <= !(out_last || out_abort);
+        field_bits_q <= field_bits_q + 16'(mask_bits);
+      end
+    end
+  end
+
+  // FOUND
+  found_in_search :
+  assert property (@(posedge clk) disable iff (!rst_n) found |-> state_q == SYNC_SEARCH || qualified)
+  else $error("mark found outside SEARCH");
+
+  one_found_per_sector :
+  assert property (@(posedge clk) disable iff (!rst_n) evt_found |-> !in_sector_q)
+  else $error("second mark found in one sector");
+
+  sector_closed_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_sector_end || evt_abort |-> in_sector_q || evt_found)
+  else $error("sector end or abort without a found mark");
+
+  found_pulses_agree :
+  assert property (@(posedge clk) disable iff (!rst_n) pos_found == evt_found)
+  else $error("syncpos.found and evt.sync_found differ");
+
+  found_position_agrees :
+  assert property (@(posedge clk) disable iff (!rst_n) evt_found |-> pos_first_bit == evt_sync_pos)
+  else $error("first_bit and sync_pos differ");
+
+  // EVENTS
+  end_or_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) !(evt_sector_end && evt_abort))
+  else $error("sector end and abort together");
+
+  found_or_timeout :
+  assert property (@(posedge clk) disable iff (!rst_n) !(evt_found && evt_timeout))
+  else $error("found and timeout together");
+
+  timeout_waits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_timeout |-> state_q inside {SYNC_WAIT_GATE_LOW, SYNC_IDLE})
+  else $error("timeout did not wait for the read end");
+
+  events_on_words :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_found || evt_timeout || evt_sector_end || evt_abort |-> out_valid)
+  else $error("event without a framed word");
+
+  // FRAMING
+  words_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) ##WORD_LATENCY out_valid == $past(
+      in_valid, WORD_LATENCY
+  ))
+  else $error("framed word lost or added");
+
+  marks_on_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_first || out_last || out_abort || out_mask != '0 |-> out_valid)
+  else $error("framing mark on an empty cycle");
+
+  last_not_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !(out_last && out_abort))
+  else $error("field_last and field_abort together");
+
+  mask_only_in_field :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && out_mask != '0 |-> out_first || in_field_q)
+  else $error("data lanes outside a field");
+
+  field_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && out_last |->
+      (out_first ? 16'(mask_bits) : field_bits_q + 16'(mask_bits)) == 16'(FIELD_BITS))
+  else $error("field not %0d bits", FIELD_BITS);
+
+  // STATE
+  state_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q inside {SYNC_IDLE, SYNC_ACQUIRE, SYNC_SEARCH, SYNC_DATA, SYNC_WAIT_GATE_LOW})
+  else $error("illegal sync state");
+
+  field_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state_q == SYNC_DATA |-> field_rem_q > '0 && field_rem_q <= 16'(FIELD_BITS))
+  else $error("field counter out of range");
+
+  read_start_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      word_valid && word_read_start |-> state_q == SYNC_IDLE)
+  else $error("read start before the previous read ended");
+
+endmodule
+
+bind tcr_sync tcr_sync_chk u_sync_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .in_valid       (in.valid),
+    .word_valid     (p2_valid),
+    .word_read_start(p2_read_start),
+    .state_q        (state_q),
+    .field_rem_q    (field_rem_q),
+    .found          (found),
+    .qualified      (qualified),
+    .out_valid      (out.valid),
+    .out_mask       (out.data_mask),
+    .out_first      (out.field_first),
+    .out_last       (out.field_last),
+    .out_abort      (out.field_abort),
+    .evt_found      (evt.sync_found),
+    .evt_timeout    (evt.sync_timeout),
+    .evt_sector_end (evt.sector_end),
+    .evt_abort      (evt.abort),
+    .evt_sync_pos   (evt.sync_pos),
+    .pos_found      (syncpos.found),
+    .pos_first_bit  (syncpos.first_bit)
+);

@@ -1,0 +1,359 @@
+// Rate-4/5 decoding, EDC block check and symbol assembly of the data field.
+module tcr_moddec
+  import tcr_pkg::*;
+(
+    input logic             clk,
+    input logic             rst_n,
+          tcr_frame_if.sink in,
+          tcr_sym_if.source out
+);
+
+  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned POS_W = LANE_W + 1;
+  localparam int unsigned ACC_W = CW_W - 1 + LANES;  // 4 leftover and 8 new bits
+  localparam int unsigned CNT_W = $clog2(ACC_W + 1);
+  localparam int unsigned CW_PER_WORD = 2;
+  localparam int unsigned BLOCK_NIBBLES = EDC_BLOCK_WORDS;
+  localparam int unsigned BLOCK_BITS = BLOCK_NIBBLES * NIBBLE_W;
+  localparam int unsigned CW_IDX_W = $clog2(BLOCK_NIBBLES + 1);
+  localparam int unsigned HOLD_W = $clog2(BLOCK_SYMS + 1);
+  localparam logic [SYM_IDX_W-1:0] LAST_SYM = SYM_IDX_W'(SECTOR_SYMS - 1);
+  localparam logic [REL_W-1:0] SCORE_HARD = '1;
+
+  typedef logic [CW_W-1:0] cw_t;
+  typedef logic [POS_W-1:0] pos_t;
+
+  // Nibble of a codeword sent MSB first. Bit 4 flags a word outside the code table.
+  function automatic logic [NIBBLE_W:0] decode_word(input cw_t word);
+    case (word)
+      5'b00001: return 5'd0;
+      5'b00010: return 5'd1;
+      5'b00100: return 5'd2;
+      5'b00101: return 5'd3;
+      5'b00110: return 5'd4;
+      5'b01000: return 5'd5;
+      5'b01001: return 5'd6;
+      5'b01010: return 5'd7;
+      5'b01100: return 5'd8;
+      5'b01101: return 5'd9;
+      5'b10000: return 5'd10;
+      5'b10001: return 5'd11;
+      5'b10010: return 5'd12;
+      5'b10100: return 5'd13;
+      5'b10101: return 5'd14;
+      5'b10110: return 5'd15;
+      default:  return 5'b10000;
+    endcase
+  endfunction
+
+  // ALIGNMENT
+  // Field lanes are contiguous, so the word is shifted down to its first field lane.
+  logic              prev_level_q;
+  logic [ LANES-1:0] nrzi;
+  logic [ LANES-1:0] field_lanes;
+  logic [LANE_W-1:0] low_lane;
+  pos_t              lane_count;
+  logic              in_field;
+
+  assign field_lanes = in.data_mask;
+  assign in_field    = in.valid && !in.field_abort && field_lanes != '0;
+
+  always_comb begin
+    nrzi[0] = in.nrz[0] ^ prev_level_q;
+    for (int i = 1; i < LANES; i++) begin
+      nrzi[i] = in.nrz[i] ^ in.nrz[i-1];
+    end
+    low_lane   = '0;
+    lane_count = '0;
+    for (int i = LANES - 1; i >= 0; i--) begin
+      if (field_lanes[i]) low_lane = LANE_W'(i);
+    end
+    for (int i = 0; i < LANES; i++) begin
+      lane_count = lane_count + pos_t'(field_lanes[i]);
+    end
+  end
+
+  logic             a1_valid;
+  logic             a1_first;
+  logic             a1_abort;
+  logic [LANES-1:0] a1_nrzi;
+  logic [LANES-1:0] a1_nrz;
+  pos_t             a1_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prev_level_q <= 1'b0;
+      a1_valid     <= 1'b0;
+      a1_first     <= 1'b0;
+      a1_abort     <= 1'b0;
+      a1_count     <= '0;
+    end else begin
+      if (in.valid) begin
+        prev_level_q <= in.nrz[LANES-1];
+      end
+      a1_valid <= in_field;
+      a1_first <= in.valid && in.field_first && !in.field_abort;
+      a1_abort <= in.valid && in.field_abort;
+      a1_count <= lane_count;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    a1_nrzi <= (nrzi & field_lanes) >> low_lane;
+    a1_nrz  <= (in.nrz & field_lanes) >> low_lane;
+  end
+
+  // CODEWORD ACCUMULATOR
+  // Bit 0 is the earliest bit. Up to two codewords leave per word.
+  logic [ACC_W-1:0] acc_nrzi_q;
+  logic [ACC_W-1:0] acc_nrz_q;
+  logic [CNT_W-1:0] acc_count_q;
+  logic [ACC_W-1:0] joined_nrzi;
+  logic [ACC_W-1:0] joined_nrz;
+  logic [CNT_W-1:0] joined_count;
+  logic [CNT_W-1:0] kept;
+  logic [      1:0] words_out;
+
+  always_comb begin
+    logic [CNT_W-1:0] base;
+    base         = a1_first ? '0 : acc_count_q;
+    joined_nrzi  = (a1_first ? '0 : acc_nrzi_q) | (ACC_W'(a1_nrzi) << base);
+    joined_nrz   = (a1_first ? '0 : acc_nrz_q) | (ACC_W'(a1_nrz) << base);
+    joined_count = base + CNT_W'(a1_count);
+    if (joined_count >= CNT_W'(2 * CW_W)) begin
+      words_out = 2'd2;
+      kept      = joined_count - CNT_W'(2 * CW_W);
+    end else if (joined_count >= CNT_W'(CW_W)) begin
+      words_out = 2'd1;
+      kept      = joined_count - CNT_W'(CW_W);
+    end else begin
+      words_out = 2'd0;
+      kept      = joined_count;
+    end
+  end
+
+  logic [CW_PER_WORD-1:0] c2_valid;
+  cw_t  [CW_PER_WORD-1:0] c2_word;
+  cw_t  [CW_PER_WORD-1:0] c2_nrz;
+  logic                   c2_first;
+  logic                   c2_abort;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acc_count_q <= '0;
+      c2_valid    <= '0;
+      c2_first    <= 1'b0;
+      c2_abort    <= 1'b0;
+    end else begin
+      if (a1_abort) begin
+        acc_count_q <= '0;
+      end else if (a1_valid) begin
+        acc_count_q <= kept;
+      end
+      c2_valid <= a1_valid ? {words_out == 2'd2, words_out != 2'd0} : '0;
+      c2_first <= a1_first;
+      c2_abort <= a1_abort;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (a1_valid) begin
+      case (words_out)
+        2'd2: begin
+          acc_nrzi_q <= joined_nrzi >> (2 * CW_W);
+          acc_nrz_q  <= joined_nrz >> (2 * CW_W);
+        end
+        2'd1: begin
+          acc_nrzi_q <= joined_nrzi >> CW_W;
+          acc_nrz_q  <= joined_nrz >> CW_W;
+        end
+        default: begin
+          acc_nrzi_q <= joined_nrzi;
+          acc_nrz_q  <= joined_nrz;
+        end
+      endcase
+    end
+    for (int w = 0; w < CW_PER_WORD; w++) begin
+      for (int b = 0; b < CW_W; b++) begin
+        c2_word[w][CW_W-1-b] <= joined_nrzi[CW_W*w+b];
+        c2_nrz[w][CW_W-1-b]  <= joined_nrz[CW_W*w+b];
+      end
+    end
+  end
+
+  // DECODE AND EDC BLOCK
+  logic [     CW_IDX_W-1:0] cw_idx_q;
+  logic                     even_par_q;
+  logic                     odd_par_q;
+  logic [   BLOCK_BITS-1:0] fill_q;
+  logic [BLOCK_NIBBLES-1:0] fill_bad_q;
+  logic [     CW_IDX_W-1:0] cw_idx_d;
+  logic                     even_par_d;
+  logic                     odd_par_d;
+  logic [   BLOCK_BITS-1:0] fill_d;
+  logic [BLOCK_NIBBLES-1:0] fill_bad_d;
+  logic                     load;
+  logic [   BLOCK_BITS-1:0] load_data;
+  logic [BLOCK_NIBBLES-1:0] load_bad;
+  logic                     load_fail;
+
+  always_comb begin
+    logic [NIBBLE_W:0] decoded;
+    logic              even_bits;
+    logic              odd_bits;
+
+    decoded    = '0;
+    even_bits  = 1'b0;
+    odd_bits   = 1'b0;
+    cw_idx_d   = c2_first ? '0 : cw_idx_q;
+    even_par_d = c2_first ? 1'b0 : even_par_q;
+    odd_par_d  = c2_first ? 1'b0 : odd_par_q;
+    fill_d     = fill_q;
+    fill_bad_d = fill_bad_q;
+    load       = 1'b0;
+    load_data  = fill_q;
+    load_bad   = fill_bad_q;
+    load_fail  = 1'b0;
+
+    for (int w = 0; w < CW_PER_WORD; w++) begin
+      if (c2_valid[w]) begin
+        // positions 5c, 5c + 2 and 5c + 4 share the parity of c
+        even_bits = c2_nrz[w][4] ^ c2_nrz[w][2] ^ c2_nrz[w][0];
+        odd_bits  = c2_nrz[w][3] ^ c2_nrz[w][1];
+        if (cw_idx_d[0]) begin
+          even_par_d = even_par_d ^ odd_bits;
+          odd_par_d  = odd_par_d ^ even_bits;
+        end else begin
+          even_par_d = even_par_d ^ even_bits;
+          odd_par_d  = odd_par_d ^ odd_bits;
+        end
+        if (cw_idx_d == CW_IDX_W'(BLOCK_NIBBLES)) begin
+          load       = 1'b1;
+          load_data  = fill_d;
+          load_bad   = fill_bad_d;
+          load_fail  = even_par_d || odd_par_d;
+          even_par_d = 1'b0;
+          odd_par_d  = 1'b0;
+          cw_idx_d   = '0;
+        end else begin
+          decoded    = decode_word(c2_word[w]);
+          fill_d     = {fill_d[BLOCK_BITS-NIBBLE_W-1:0], decoded[NIBBLE_W-1:0]};
+          fill_bad_d = {fill_bad_d[BLOCK_NIBBLES-2:0], decoded[NIBBLE_W]};
+          cw_idx_d   = cw_idx_d + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cw_idx_q   <= '0;
+      even_par_q <= 1'b0;
+      odd_par_q  <= 1'b0;
+    end else if (c2_abort) begin
+      cw_idx_q   <= '0;
+      even_par_q <= 1'b0;
+      odd_par_q  <= 1'b0;
+    end else begin
+      cw_idx_q   <= cw_idx_d;
+      even_par_q <= even_par_d;
+      odd_par_q  <= odd_par_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fill_q     <= fill_d;
+    fill_bad_q <= fill_bad_d;
+  end
+
+  // CANDIDATE FLAGS
+  // Symbol j of a block takes block bits 10j to 10j + 9, so it meets nibbles
+  // 10j / 4 to (10j + 9) / 4 and any invalid word among them.
+  logic [BLOCK_SYMS-1:0] load_cand;
+
+  always_comb begin
+    for (int j = 0; j < BLOCK_SYMS; j++) begin
+      load_cand[BLOCK_SYMS-1-j] = load_fail;
+      for (int n = (SYM_W * j) / NIBBLE_W; n <= (SYM_W * j + SYM_W - 1) / NIBBLE_W; n++) begin
+        load_cand[BLOCK_SYMS-1-j] = load_cand[BLOCK_SYMS-1-j] | load_bad[BLOCK_NIBBLES-1-n];
+      end
+    end
+  end
+
+  // HOLD BUFFER AND RELEASE
+  // One block is held while the next one fills. A block takes at least 25
+  // words, so the 16 releases always end before the next load.
+  logic [BLOCK_BITS-1:0] hold_data_q;
+  logic [BLOCK_SYMS-1:0] hold_cand_q;
+  logic [    HOLD_W-1:0] hold_count_q;
+  logic [ SYM_IDX_W-1:0] sym_idx_q;
+  logic                  release_sym;
+
+  assign release_sym = hold_count_q != '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_count_q <= '0;
+      sym_idx_q    <= '0;
+    end else if (c2_abort) begin
+      hold_count_q <= '0;
+      sym_idx_q    <= '0;
+    end else begin
+      if (load) begin
+        hold_count_q <= HOLD_W'(BLOCK_SYMS);
+      end else if (release_sym) begin
+        hold_count_q <= hold_count_q - 1'b1;
+      end
+      if (release_sym) begin
+        sym_idx_q <= (sym_idx_q == LAST_SYM) ? '0 : sym_idx_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      hold_data_q <= load_data;
+      hold_cand_q <= load_cand;
+    end else if (release_sym) begin
+      hold_data_q <= hold_data_q << SYM_W;
+      hold_cand_q <= hold_cand_q << 1;
+    end
+  end
+
+  // SYMBOL OUTPUT
+  logic                 sym_valid_q;
+  logic [    SYM_W-1:0] sym_value_q;
+  logic [SYM_IDX_W-1:0] sym_index_q;
+  logic                 sym_cand_q;
+  logic                 sector_done_q;
+  logic                 sector_abort_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sym_valid_q    <= 1'b0;
+      sector_done_q  <= 1'b0;
+      sector_abort_q <= 1'b0;
+    end else begin
+      sym_valid_q    <= release_sym && !c2_abort;
+      sector_done_q  <= sym_valid_q && sym_index_q == LAST_SYM;
+      sector_abort_q <= c2_abort;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sym_value_q <= hold_data_q[BLOCK_BITS-1-:SYM_W];
+    sym_index_q <= sym_idx_q;
+    sym_cand_q  <= hold_cand_q[BLOCK_SYMS-1];
+  end
+
+  assign out.sym_valid    = sym_valid_q;
+  assign out.sym_value    = sym_value_q;
+  assign out.sym_index    = sym_index_q;
+  assign out.sym_score    = SCORE_HARD;
+  assign out.sym_cand     = sym_cand_q;
+  assign out.sector_done  = sector_done_q;
+  assign out.sector_abort = sector_abort_q;
+  assign out.erase_count  = '0;
+  assign out.erase_pos    = '0;
+
+endmodule

@@ -1,0 +1,443 @@
+// Preamble qualification, sync mark search and data field framing.
+module tcr_sync
+  import tcr_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+          tcr_snap_if.unit      snap,
+          tcr_cfg_if.unit       cfg,
+          tcr_det_if.sink       in,
+          tcr_frame_if.source   out,
+          tcr_syncpos_if.source syncpos,
+          tcr_evt_if.sync       evt
+);
+
+  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned POS_W = LANE_W + 1;  // lane or lane count, 0 to 8
+  localparam int unsigned RUN_W = 8;  // SYNC_QUAL.len
+  localparam int unsigned REM_W = 16;  // acquisition limit, window and field bits
+  localparam int unsigned ERR_WAIT_W = 6;
+
+  // A zone error seen this close to the end of a field, or this soon after a
+  // back-to-back start, belongs to the back-to-back sector. Any other zone
+  // error is for a read start, whose read emits no words, so it is ignored.
+  localparam int unsigned B2B_ERR_BITS = 512;
+  localparam logic [ERR_WAIT_W-1:0] B2B_ERR_CYCLES = 6'd32;
+
+  typedef logic [LANES-1:0] lanes_t;
+  typedef logic [POS_W-1:0] pos_t;
+
+  function automatic lanes_t from_lane(input pos_t start);
+    return lanes_t'({LANES{1'b1}} << start);
+  endfunction
+
+  function automatic lanes_t below_lane(input pos_t count);
+    return ~from_lane(count);
+  endfunction
+
+  function automatic pos_t first_lane(input lanes_t lanes);
+    pos_t lane;
+    lane = pos_t'(LANES);
+    for (int i = LANES - 1; i >= 0; i--) begin
+      if (lanes[i]) lane = pos_t'(i);
+    end
+    return lane;
+  endfunction
+
+  // INPUT PIPELINE
+  // Two stages line the word up with the correlator's distances.
+  logic                        p1_valid;
+  logic [LANES-1:0]            p1_nrz;
+  logic [LANES-1:0][REL_W-1:0] p1_rel;
+  logic [LANES-1:0]            p1_gate;
+  logic                        p1_ready;
+  logic                        p1_read_start;
+  logic                        p1_read_end;
+  logic                        p2_valid;
+  logic [LANES-1:0]            p2_nrz;
+  logic [LANES-1:0][REL_W-1:0] p2_rel;
+  logic [LANES-1:0]            p2_gate;
+  logic                        p2_ready;
+  logic                        p2_read_start;
+  logic                        p2_read_end;
+  logic [LANES-1:0][      1:0] p2_dist;
+  logic [LANES-1:0]            p2_rule;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      p1_valid      <= 1'b0;
+      p1_gate       <= '0;
+      p1_ready      <= 1'b0;
+      p1_read_start <= 1'b0;
+      p1_read_end   <= 1'b0;
+      p2_valid      <= 1'b0;
+      p2_gate       <= '0;
+      p2_ready      <= 1'b0;
+      p2_read_start <= 1'b0;
+      p2_read_end   <= 1'b0;
+    end else begin
+      p1_valid      <= in.valid;
+      p1_gate       <= in.gate;
+      p1_ready      <= in.ready;
+      p1_read_start <= in.read_start;
+      p1_read_end   <= in.read_end;
+      p2_valid      <= p1_valid;
+      p2_gate       <= p1_gate;
+      p2_ready      <= p1_ready;
+      p2_read_start <= p1_read_start;
+      p2_read_end   <= p1_read_end;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    p1_nrz <= in.nrz;
+    p1_rel <= in.rel;
+    p2_nrz <= p1_nrz;
+    p2_rel <= p1_rel;
+  end
+
+  tcr_sync_corr u_corr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (in.valid),
+      .in_read_start(in.read_start),
+      .in_nrz       (in.nrz),
+      .in_tent      (in.tent),
+      .mark_dist    (p2_dist),
+      .rule_ok      (p2_rule)
+  );
+
+  // STATE
+  sync_state_e                  state_q;
+  logic        [     RUN_W-1:0] run_q;
+  logic        [     REM_W-1:0] acq_rem_q;
+  logic        [     REM_W-1:0] win_rem_q;
+  logic        [     REM_W-1:0] field_rem_q;
+  logic                         first_pending_q;
+  logic        [WORD_IDX_W-1:0] next_word_q;
+  logic                         err_this_q;
+  logic        [ERR_WAIT_W-1:0] err_wait_q;
+
+  sync_state_e                  state_d;
+  logic        [     RUN_W-1:0] run_d;
+  logic        [     REM_W-1:0] acq_rem_d;
+  logic        [     REM_W-1:0] win_rem_d;
+  logic        [     REM_W-1:0] field_rem_d;
+  logic                         first_pending_d;
+  logic        [WORD_IDX_W-1:0] next_word_d;
+  logic                         err_this_d;
+  logic        [ERR_WAIT_W-1:0] err_wait_d;
+
+  // word results
+  lanes_t                       mask;
+  logic                         field_first;
+  logic                         field_last;
+  logic                         field_abort;
+  logic                         qualified;
+  logic                         found;
+  logic                         timeout;
+  logic                         sector_end;
+  logic        [ BIT_IDX_W-1:0] first_bit;
+
+  // ZONE ERROR ROUTING
+  logic                         err_for_this;
+  logic                         err_this;
+
+  assign err_for_this = (state_q == SYNC_DATA && field_rem_q <= REM_W'(B2B_ERR_BITS))
+                      || (state_q == SYNC_ACQUIRE && err_wait_q != '0);
+  assign err_this = err_this_q || (snap.error && err_for_this);
+
+  // WORD PROCESSING
+  // A word can carry several steps (field end, qualification, mark), so the
+  // phases below run in order on the lanes each one leaves.
+  always_comb begin
+    sync_state_e                  cur;
+    pos_t                         start;
+    logic        [WORD_IDX_W-1:0] word;
+    lanes_t                       ok;
+    lanes_t                       open;
+    lanes_t                       qual_lanes;
+    lanes_t                       allowed;
+    lanes_t                       hit0;
+    lanes_t                       hit1;
+    lanes_t                       hit2;
+    logic        [     RUN_W-1:0] run_in;
+    logic        [       POS_W:0] span;
+    logic        [       RUN_W:0] run_lane;
+    logic        [       POS_W:0] trail;
+    logic                         all_ok;
+    logic                         tmo_hit;
+    pos_t                         tmo_lane;
+    pos_t                         lane;
+    logic                         data_from_found;
+
+    cur             = state_q;
+    start           = '0;
+    ok              = '0;
+    open            = '0;
+    qual_lanes      = '0;
+    allowed         = '0;
+    hit0            = '0;
+    hit1            = '0;
+    hit2            = '0;
+    run_in          = '0;
+    span            = '0;
+    run_lane        = '0;
+    trail           = '0;
+    all_ok          = 1'b0;
+    tmo_hit         = 1'b0;
+    tmo_lane        = '0;
+    word            = next_word_q;
+    run_d           = run_q;
+    acq_rem_d       = acq_rem_q;
+    win_rem_d       = win_rem_q;
+    field_rem_d     = field_rem_q;
+    first_pending_d = first_pending_q;
+    next_word_d     = next_word_q;
+    err_this_d      = err_this;
+    err_wait_d      = err_wait_q - ERR_WAIT_W'(err_wait_q != '0);
+    mask            = '0;
+    field_first     = 1'b0;
+    field_last      = 1'b0;
+    field_abort     = 1'b0;
+    qualified       = 1'b0;
+    found           = 1'b0;
+    timeout         = 1'b0;
+    sector_end      = 1'b0;
+    first_bit       = '0;
+    data_from_found = 1'b0;
+    lane            = '0;
+
+    // zone error during acquisition
+    if (state_q == SYNC_ACQUIRE && err_this) begin
+      cur        = SYNC_WAIT_GATE_LOW;
+      err_this_d = 1'b0;
+    end
+
+    if (p2_valid) begin
+      // read start
+      if (p2_read_start) begin
+        word       = '0;
+        err_this_d = 1'b0;
+        err_wait_d = '0;
+        run_d      = '0;
+        acq_rem_d  = (cfg.acq_limit == '0) ? REM_W'(1) : cfg.acq_limit;
+        cur        = SYNC_ACQUIRE;
+      end
+      next_word_d = word + 1'b1;
+
+      // data field
+      if (cur == SYNC_DATA) begin
+        mask            = (field_rem_q >= REM_W'(LANES)) ? '1 : below_lane(pos_t'(field_rem_q));
+        field_first     = first_pending_q;
+        first_pending_d = 1'b0;
+        if ((mask & ~p2_gate) != '0) begin
+          field_abort = 1'b1;
+          cur         = SYNC_WAIT_GATE_LOW;
+        end else if (field_rem_q <= REM_W'(LANES)) begin
+          field_last = 1'b1;
+          sector_end = 1'b1;
+          start      = pos_t'(field_rem_q);
+          run_d      = '0;
+          acq_rem_d  = (cfg.acq_limit == '0) ? REM_W'(1) : cfg.acq_limit;
+          if (err_this) begin
+            cur        = SYNC_WAIT_GATE_LOW;
+            err_this_d = 1'b0;
+          end else begin
+            cur        = SYNC_ACQUIRE;
+            err_wait_d = B2B_ERR_CYCLES;
+          end
+        end else begin
+          field_rem_d = field_rem_q - REM_W'(LANES);
+        end
+      end
+
+      // preamble qualification
+      if (cur == SYNC_ACQUIRE) begin
+        open       = from_lane(start);
+        ok         = p2_rule & {LANES{p2_ready}} & open;
+        run_in     = run_d;
+        all_ok     = 1'b1;
+        trail      = '0;
+        qual_lanes = '0;
+        for (int i = 0; i < LANES; i++) begin
+          span = (POS_W + 1)'(i + 1) - (POS_W + 1)'(start);
+          all_ok = all_ok && (ok[i] || !open[i]);
+          trail = ok[i] ? trail + 1'b1 : '0;
+          run_lane = all_ok ? (RUN_W + 1)'(run_in) + (RUN_W + 1)'(span) : (RUN_W + 1)'(trail);
+          qual_lanes[i] = open[i] && p2_ready && (run_lane >= (RUN_W + 1)'(cfg.qual_len));
+        end
+        tmo_hit  = acq_rem_d <= REM_W'(LANES) - REM_W'(start);
+        tmo_lane = start + pos_t'(acq_rem_d) - 1'b1;
+        if (tmo_hit) begin
+          qual_lanes = qual_lanes & below_lane(tmo_lane + 1'b1);
+        end
+        if (qual_lanes != '0) begin
+          lane      = first_lane(qual_lanes);
+          qualified = 1'b1;
+          start     = lane + 1'b1;
+          win_rem_d = cfg.search_window;
+          cur       = SYNC_SEARCH;
+        end else if (tmo_hit) begin
+          timeout = 1'b1;
+          cur     = SYNC_WAIT_GATE_LOW;
+        end else begin
+          run_d     = (run_lane > (RUN_W + 1)'({RUN_W{1'b1}})) ? '1 : run_lane[RUN_W-1:0];
+          acq_rem_d = acq_rem_d - (REM_W'(LANES) - REM_W'(start));
+        end
+      end
+
+      // mark search
+      if (cur == SYNC_SEARCH) begin
+        tmo_hit = win_rem_d <= REM_W'(LANES) - REM_W'(start);
+        allowed = from_lane(start) & {LANES{p2_ready}};
+        if (tmo_hit) begin
+          allowed = allowed & below_lane(start + pos_t'(win_rem_d));
+        end
+        for (int i = 0; i < LANES; i++) begin
+          hit0[i] = allowed[i] && p2_dist[i] == 2'd0;
+          hit1[i] = allowed[i] && p2_dist[i] == 2'd1;
+          hit2[i] = allowed[i] && p2_dist[i] == 2'd2;
+        end
+        if ((hit0 | hit1 | hit2) != '0) begin
+          if (hit0 != '0) lane = first_lane(hit0);
+          else if (hit1 != '0) lane = first_lane(hit1);
+          else lane = first_lane(hit2);
+          found           = 1'b1;
+          data_from_found = 1'b1;
+          cur             = SYNC_DATA;
+        end else if (tmo_hit) begin
+          timeout = 1'b1;
+          cur     = SYNC_WAIT_GATE_LOW;
+        end else begin
+          win_rem_d = win_rem_d - (REM_W'(LANES) - REM_W'(start));
+        end
+      end
+
+      // field bits after the mark
+      if (data_from_found) begin
+        first_bit   = (lane == pos_t'(LANES - 1)) ? {next_word_d, LANE_W'(0)} : {word, lane[LANE_W-1:0] + 1'b1};
+        field_rem_d = REM_W'(FIELD_BITS) - (REM_W'(LANES - 1) - REM_W'(lane));
+        if (lane == pos_t'(LANES - 1)) begin
+          first_pending_d = 1'b1;
+        end else begin
+          mask        = from_lane(lane + 1'b1);
+          field_first = 1'b1;
+          if ((mask & ~p2_gate) != '0) begin
+            field_abort = 1'b1;
+            cur         = SYNC_WAIT_GATE_LOW;
+          end
+        end
+      end
+
+      // read end
+      // A field cut short by the read end is aborted so that its buffer slot is freed.
+      if (p2_read_end) begin
+        if (cur == SYNC_DATA) begin
+          field_abort = 1'b1;
+        end
+        cur        = SYNC_IDLE;
+        err_this_d = 1'b0;
+      end
+    end
+
+    state_d = cur;
+    if (cur != SYNC_ACQUIRE) begin
+      err_wait_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q         <= SYNC_IDLE;
+      run_q           <= '0;
+      acq_rem_q       <= '0;
+      win_rem_q       <= '0;
+      field_rem_q     <= '0;
+      first_pending_q <= 1'b0;
+      next_word_q     <= '0;
+      err_this_q      <= 1'b0;
+      err_wait_q      <= '0;
+    end else begin
+      state_q         <= state_d;
+      run_q           <= run_d;
+      acq_rem_q       <= acq_rem_d;
+      win_rem_q       <= win_rem_d;
+      field_rem_q     <= field_rem_d;
+      first_pending_q <= first_pending_d;
+      next_word_q     <= next_word_d;
+      err_this_q      <= err_this_d;
+      err_wait_q      <= err_wait_d;
+    end
+  end
+
+  // OUTPUT REGISTERS
+  logic                              out_valid_q;
+  logic   [    LANES-1:0]            out_nrz_q;
+  logic   [    LANES-1:0][REL_W-1:0] out_rel_q;
+  lanes_t                            out_mask_q;
+  logic                              out_first_q;
+  logic                              out_last_q;
+  logic                              out_abort_q;
+  logic                              qualified_q;
+  logic                              found_q;
+  logic                              timeout_q;
+  logic                              sector_end_q;
+  logic                              abort_q;
+  logic   [BIT_IDX_W-1:0]            first_bit_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_q  <= 1'b0;
+      out_mask_q   <= '0;
+      out_first_q  <= 1'b0;
+      out_last_q   <= 1'b0;
+      out_abort_q  <= 1'b0;
+      qualified_q  <= 1'b0;
+      found_q      <= 1'b0;
+      timeout_q    <= 1'b0;
+      sector_end_q <= 1'b0;
+      abort_q      <= 1'b0;
+      first_bit_q  <= '0;
+    end else begin
+      out_valid_q  <= p2_valid;
+      out_mask_q   <= mask;
+      out_first_q  <= field_first;
+      out_last_q   <= field_last;
+      out_abort_q  <= field_abort;
+      qualified_q  <= qualified;
+      found_q      <= found;
+      timeout_q    <= timeout;
+      sector_end_q <= sector_end;
+      abort_q      <= field_abort;
+      if (found) begin
+        first_bit_q <= first_bit;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    out_nrz_q <= p2_nrz;
+    out_rel_q <= p2_rel;
+  end
+
+  assign out.valid         = out_valid_q;
+  assign out.nrz           = out_nrz_q;
+  assign out.rel           = out_rel_q;
+  assign out.data_mask     = out_mask_q;
+  assign out.field_first   = out_first_q;
+  assign out.field_last    = out_last_q;
+  assign out.field_abort   = out_abort_q;
+
+  assign syncpos.qualified = qualified_q;
+  assign syncpos.found     = found_q;
+  assign syncpos.first_bit = first_bit_q;
+
+  assign evt.sync_found    = found_q;
+  assign evt.sync_timeout  = timeout_q;
+  assign evt.sector_end    = sector_end_q;
+  assign evt.abort         = abort_q;
+  assign evt.sync_pos      = first_bit_q;
+  assign evt.sync_state    = state_q;
+
+endmodule

@@ -1,0 +1,114 @@
+// Sync mark distances and 2T preamble rule for each lane of a detector word.
+module tcr_sync_corr
+  import tcr_pkg::*;
+(
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         in_valid,
+    input  logic                         in_read_start,
+    input  logic [LANES-1:0]             in_nrz,
+    input  logic [LANES-1:0][TENT_W-1:0] in_tent,
+    output logic [LANES-1:0][       1:0] mark_dist,      // 3 stands for more than 2
+    output logic [LANES-1:0]             rule_ok
+);
+
+  localparam int unsigned HIST_WORDS = 3;
+  localparam int unsigned HIST_W = HIST_WORDS * LANES;
+  localparam int unsigned SPAN_W = HIST_W + LANES;
+  localparam int unsigned GROUP_W = 4;
+  localparam int unsigned GROUPS = SYNC_W / GROUP_W;
+
+  typedef logic [1:0] sat_t;  // count saturated at 3
+
+  function automatic sat_t sat_add(input sat_t a, input sat_t b);
+    logic [2:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[2] ? 2'd3 : sum[1:0];
+  endfunction
+
+  function automatic sat_t group_count(input logic [GROUP_W-1:0] bits);
+    logic [2:0] sum;
+    sum = 3'(bits[0]) + 3'(bits[1]) + 3'(bits[2]) + 3'(bits[3]);
+    return sum[2] ? 2'd3 : sum[1:0];
+  endfunction
+
+  // HISTORY OF EARLIER WORDS
+  // Decisions before the read start are taken as level -1 (bit 0).
+  logic [  HIST_W-1:0] nrz_hist_q;
+  logic [2*TENT_W-1:0] tent_hist_q;  // lanes 6 and 7 of the previous word
+  logic [  HIST_W-1:0] nrz_hist;
+  logic [2*TENT_W-1:0] tent_hist;
+
+  assign nrz_hist  = in_read_start ? '0 : nrz_hist_q;
+  assign tent_hist = in_read_start ? '0 : tent_hist_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      nrz_hist_q  <= '0;
+      tent_hist_q <= '0;
+    end else if (in_valid) begin
+      nrz_hist_q  <= {in_nrz, nrz_hist[HIST_W-1:LANES]};
+      tent_hist_q <= {in_tent[LANES-1], in_tent[LANES-2]};
+    end
+  end
+
+  // NRZI OVER THE SPAN
+  // Span bit j is read bit 8w - 24 + j for the word w on the port.
+  logic [SPAN_W-1:0] span;
+  logic [SPAN_W-1:0] nrzi;
+
+  assign span = {in_nrz, nrz_hist};
+
+  always_comb begin
+    nrzi[0] = 1'b0;
+    for (int j = 1; j < SPAN_W; j++) begin
+      nrzi[j] = span[j] ^ span[j-1];
+    end
+  end
+
+  // GROUP COUNTS
+  // End lane i takes NRZI bits i + 1 to i + 24, the first against the mark's MSB.
+  sat_t [LANES-1:0][GROUPS-1:0] group_q;
+  logic [LANES-1:0] rule_q;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < LANES; i++) begin
+      for (int g = 0; g < GROUPS; g++) begin
+        logic [GROUP_W-1:0] diff;
+        for (int m = 0; m < GROUP_W; m++) begin
+          diff[m] = nrzi[i+1+GROUP_W*g+m] ^ SYNC_MARK[SYNC_W-1-GROUP_W*g-m];
+        end
+        group_q[i][g] <= group_count(diff);
+      end
+    end
+  end
+
+  // 2T RULE
+  logic [(LANES+2)*TENT_W-1:0] tent_span;
+
+  assign tent_span = {in_tent, tent_hist};
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < LANES; i++) begin
+      logic [TENT_W-1:0] now;
+      logic [TENT_W-1:0] back;
+      now  = tent_span[(i+2)*TENT_W+:TENT_W];
+      back = tent_span[i*TENT_W+:TENT_W];
+      rule_q[i] <= (now == TENT_POS && back == TENT_NEG) || (now == TENT_NEG && back == TENT_POS);
+    end
+  end
+
+  // DISTANCE SUM
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < LANES; i++) begin
+      sat_t total;
+      total = '0;
+      for (int g = 0; g < GROUPS; g++) begin
+        total = sat_add(total, group_q[i][g]);
+      end
+      mark_dist[i] <= total;
+    end
+    rule_ok <= rule_q;
+  end
+
+endmodule
