@@ -655,14 +655,11 @@ A sector's ``sts_seq`` is the count at its mark, so dropped sectors leave a gap.
 Decoding
 ~~~~~~~~
 
-Syndromes of the four interleaves are computed as the symbols arrive. The
-correction engine is not built yet: in this release a sector with any nonzero
-syndrome is output as received with ``sts_fail`` set, and ``sts_corrected`` and
-``sts_erasures`` are 0. After the syndromes and any correction, the CRC-32 of
-the slot's 4,096 bytes is compared with the pad field as corrected, and a
-mismatch sets ``sts_fail``.
-
-The correction, once built, decodes each interleave as follows. Let r_n be the
+Syndromes of the four interleaves are computed as the symbols arrive and
+handed to the correction engine at the sector's last symbol. After the
+correction, the CRC-32 of the slot's 4,096 bytes is compared with the pad field
+as corrected, and a mismatch sets ``sts_fail``. The engine decodes each
+interleave as follows. Let r_n be the
 received coefficient of x^n (n = 859 - j for index j), S_m = r(α^m) for
 m = 1 to 40, S(x) = Σ S_m x^(m-1), and let the erasure list hold s distinct
 indices with locators X = α^n.
@@ -674,15 +671,18 @@ indices with locators X = α^n.
 3. The evaluator is Ω(x) = S(x)·Λ(x) mod x^40.
 4. A root is a position n in 0 to 859 with Λ(α^-n) = 0. Its error value is
    Ω(α^-n) / Λ'(α^-n).
-5. The interleave fails if the number of roots differs from the degree of Λ,
-   if 2·deg Λ - s > 40, or if a root has Λ'(α^-n) = 0. A failed interleave keeps
-   its received symbols. Otherwise every root's symbol is corrected by adding
-   its error value.
+5. The interleave fails if the number of roots differs from the actual degree
+   of Λ, if 2·deg Λ - s > 40, if a root has Λ'(α^-n) = 0, or if the list holds
+   an index twice. A failed interleave keeps its received symbols. Otherwise
+   every root's symbol is corrected by adding its error value.
 
 Data symbols are corrected in the slot, pad bits in the pad field, and check
 symbols only count. ``sts_corrected`` is the number of roots with a nonzero
 error value over the interleaves that did not fail, check symbols included.
-``sts_erasures`` is the total length of the four erasure lists. ``sts_fail`` is
+``sts_erasures`` is the total length of the four erasure lists, whether the
+sector fails or not. The engine's work ends a fixed 880 cycles after the
+handoff at the latest, and the CRC pass follows, so the first beat at L never
+waits for it. ``sts_fail`` is
 set if any interleave fails or the CRC does not match.
 
 Latency
@@ -892,7 +892,7 @@ Errors and mode changes
      - Sector dropped, ``evt_overrun``, counter, next accepted sector has ``sts_overrun_before``
    * - ``m_axis_tready`` low
      - Output stalls; decoding goes on into the other slot
-   * - Nonzero syndrome or CRC mismatch
-     - ``sts_fail``, data as received, counter
+   * - Uncorrectable interleave or CRC mismatch
+     - ``sts_fail``, data as received for failed interleaves, counter
    * - Reset in mid-traffic
      - Everything idle, ``m_axis_tvalid`` low in every reset cycle, zone table cleared again

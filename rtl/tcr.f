@@ -1,4 +1,5 @@
 rtl/tcr_pkg.sv
+rtl/tcr_rsdec_gf_pkg.sv
 rtl/tcr_interp_pkg.sv
 rtl/tcr_sample_if.sv
 rtl/tcr_eq_if.sv
@@ -24,6 +25,9 @@ rtl/tcr_moddec.sv
 rtl/tcr_rsdec_ctrl.sv
 rtl/tcr_rsdec_fill.sv
 rtl/tcr_rsdec_syn.sv
+rtl/tcr_rsdec_kes.sv
+rtl/tcr_rsdec_chien.sv
+rtl/tcr_rsdec_fix.sv
 rtl/tcr_rsdec_corr.sv
 rtl/tcr_rsdec_crc.sv
 rtl/tcr_rsdec_out.sv

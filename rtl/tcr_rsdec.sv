@@ -1,4 +1,4 @@
-// Reed-Solomon decoder and output: two buffer slots, syndromes, correction stage, CRC pass and AXI4-Stream.
+// Reed-Solomon decoder and output: two buffer slots, syndromes, correction engine, CRC pass and AXI4-Stream.
 module tcr_rsdec
   import tcr_pkg::*;
 (
@@ -23,36 +23,45 @@ module tcr_rsdec
 
   localparam int unsigned SLOT_IDX_W = $clog2(SLOTS);
   localparam int unsigned INTERLEAVE_W = $clog2(INTERLEAVES);
+  // Handoff to the correction result. The solver takes 82 cycles to its
+  // first handoff, a Chien pass with the longest Forney drain 152, and four
+  // write-backs of 40 straddling corrections 160 each, so the engine is idle
+  // 875 cycles after the handoff.
+  localparam int unsigned CORR_CYCLES = 880;
 
   // SLOT CONTROL
-  logic                                    st_valid;
-  logic [      SYM_W-1:0]                  st_value;
-  logic [  SYM_IDX_W-1:0]                  st_index;
-  logic [ SLOT_IDX_W-1:0]                  st_slot;
-  logic                                    st_start;
-  logic                                    st_done;
-  logic                                    st_abort;
-  logic [ SLOT_IDX_W-1:0]                  dec_slot;
-  logic                                    dec_post;
-  logic                                    dec_fail;
-  logic [      SLOTS-1:0]                  busy;
-  logic [      SLOTS-1:0]                  decoded;
-  logic [      SLOTS-1:0]                  due;
-  logic [ SLOT_IDX_W-1:0]                  head;
-  logic [      SLOTS-1:0]                  slot_fail;
-  logic [      SLOTS-1:0][STS_COUNT_W-1:0] slot_corrected;
-  logic [      SLOTS-1:0][STS_COUNT_W-1:0] slot_erasures;
-  logic [      SLOTS-1:0][      SEQ_W-1:0] slot_seq;
-  logic [      SLOTS-1:0]                  slot_overrun;
-  logic                                    overrun;
-  logic                                    out_release;
+  logic                                                  st_valid;
+  logic [      SYM_W-1:0]                                st_value;
+  logic [  SYM_IDX_W-1:0]                                st_index;
+  logic [ SLOT_IDX_W-1:0]                                st_slot;
+  logic                                                  st_start;
+  logic                                                  st_done;
+  logic                                                  st_abort;
+  logic [ SLOT_IDX_W-1:0]                                dec_slot;
+  logic                                                  dec_post;
+  logic                                                  dec_fail;
+  logic [      SLOTS-1:0]                                busy;
+  logic [      SLOTS-1:0]                                decoded;
+  logic [      SLOTS-1:0]                                due;
+  logic [ SLOT_IDX_W-1:0]                                head;
+  logic [      SLOTS-1:0]                                slot_fail;
+  logic [      SLOTS-1:0][STS_COUNT_W-1:0]               slot_corrected;
+  logic [      SLOTS-1:0][STS_COUNT_W-1:0]               slot_erasures;
+  logic [      SLOTS-1:0][      SEQ_W-1:0]               slot_seq;
+  logic [      SLOTS-1:0]                                slot_overrun;
+  logic                                                  overrun;
+  logic                                                  out_release;
 
-  logic                                    corr_done;
-  logic                                    corr_fail;
-  logic [STS_COUNT_W-1:0]                  corr_corrected;
-  logic [STS_COUNT_W-1:0]                  corr_erasures;
-  logic [   PAD_BITS-1:0]                  corr_pad;
-  logic                                    crc_match;
+  logic                                                  corr_done;
+  logic                                                  corr_fail;
+  logic [STS_COUNT_W-1:0]                                corr_corrected;
+  logic [STS_COUNT_W-1:0]                                corr_erasures;
+  logic [   PAD_BITS-1:0]                                corr_pad;
+  logic                                                  crc_match;
+
+  // erasure lists, held from st_done
+  logic [INTERLEAVES-1:0][ERASE_CNT_W-1:0]               st_erase_count;
+  logic [INTERLEAVES-1:0][  ERASE_MAX-1:0][RS_POS_W-1:0] st_erase_pos;
 
   tcr_rsdec_ctrl #(
       .SLOT_IDX_W(SLOT_IDX_W)
@@ -66,6 +75,8 @@ module tcr_rsdec
       .sym_index     (in.sym_index),
       .sector_done   (in.sector_done),
       .sector_abort  (in.sector_abort),
+      .erase_count   (in.erase_count),
+      .erase_pos     (in.erase_pos),
       .st_valid      (st_valid),
       .st_value      (st_value),
       .st_index      (st_index),
@@ -73,6 +84,8 @@ module tcr_rsdec
       .st_start      (st_start),
       .st_done       (st_done),
       .st_abort      (st_abort),
+      .st_erase_count(st_erase_count),
+      .st_erase_pos  (st_erase_pos),
       .dec_slot      (dec_slot),
       .dec_post      (dec_post),
       .dec_fail      (dec_fail),
@@ -136,23 +149,37 @@ module tcr_rsdec
   );
 
   // CORRECTION
-  tcr_rsdec_corr u_corr (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .start    (syn_valid),
-      .syn      (syn),
-      .pad_in   (pad),
-      .done     (corr_done),
-      .fail     (corr_fail),
-      .corrected(corr_corrected),
-      .erasures (corr_erasures),
-      .pad_out  (corr_pad)
+  logic                                    corr_ram_en;
+  logic                                    corr_ram_we;
+  logic [SLOT_ADDR_W-1:0]                  corr_ram_addr;
+  logic [SLOT_DATA_W-1:0]                  corr_ram_wdata;
+  logic [      SLOTS-1:0][SLOT_DATA_W-1:0] ram_rdata;
+
+  tcr_rsdec_corr #(
+      .CORR_CYCLES(CORR_CYCLES)
+  ) u_corr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (syn_valid),
+      .syn        (syn),
+      .erase_count(st_erase_count),
+      .erase_pos  (st_erase_pos),
+      .pad_in     (pad),
+      .ram_en     (corr_ram_en),
+      .ram_we     (corr_ram_we),
+      .ram_addr   (corr_ram_addr),
+      .ram_wdata  (corr_ram_wdata),
+      .ram_rdata  (ram_rdata[dec_slot]),
+      .done       (corr_done),
+      .fail       (corr_fail),
+      .corrected  (corr_corrected),
+      .erasures   (corr_erasures),
+      .pad_out    (corr_pad)
   );
 
   // CRC PASS
-  logic                                    crc_rd_en;
-  logic [SLOT_ADDR_W-1:0]                  crc_rd_addr;
-  logic [      SLOTS-1:0][SLOT_DATA_W-1:0] ram_rdata;
+  logic                   crc_rd_en;
+  logic [SLOT_ADDR_W-1:0] crc_rd_addr;
 
   tcr_rsdec_crc u_crc (
       .clk    (clk),
@@ -205,20 +232,28 @@ module tcr_rsdec
 
   // SLOT RAMS
   // The fill, the decoder and the output never own one slot at the same time,
-  // so the order below only settles the mux.
+  // and the correction writes end before the CRC pass starts, so the order
+  // below only settles the mux.
   logic [SLOTS-1:0]                  ram_ce;
   logic [SLOTS-1:0]                  ram_we;
   logic [SLOTS-1:0][SLOT_ADDR_W-1:0] ram_addr;
+  logic [SLOTS-1:0][SLOT_DATA_W-1:0] ram_wdata;
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     always_comb begin
-      ram_ce[s]   = 1'b0;
-      ram_we[s]   = 1'b0;
-      ram_addr[s] = out_rd_addr;
+      ram_ce[s]    = 1'b0;
+      ram_we[s]    = 1'b0;
+      ram_addr[s]  = out_rd_addr;
+      ram_wdata[s] = wr_data;
       if (wr_en && wr_slot == SLOT_IDX_W'(s)) begin
         ram_ce[s]   = 1'b1;
         ram_we[s]   = 1'b1;
         ram_addr[s] = wr_addr;
+      end else if (corr_ram_en && dec_slot == SLOT_IDX_W'(s)) begin
+        ram_ce[s]    = 1'b1;
+        ram_we[s]    = corr_ram_we;
+        ram_addr[s]  = corr_ram_addr;
+        ram_wdata[s] = corr_ram_wdata;
       end else if (crc_rd_en && dec_slot == SLOT_IDX_W'(s)) begin
         ram_ce[s]   = 1'b1;
         ram_addr[s] = crc_rd_addr;
@@ -235,7 +270,7 @@ module tcr_rsdec
         .ce   (ram_ce[s]),
         .we   (ram_we[s]),
         .addr (ram_addr[s]),
-        .wdata(wr_data),
+        .wdata(ram_wdata[s]),
         .rdata(ram_rdata[s])
     );
   end

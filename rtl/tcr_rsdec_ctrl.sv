@@ -4,44 +4,48 @@ module tcr_rsdec_ctrl
 #(
     parameter int unsigned SLOT_IDX_W = $clog2(SLOTS)
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
+    input logic clk,
+    input logic rst_n,
     // sector marks
-    input  logic                                    found,
-    input  logic                                    last_ref,
+    input logic found,
+    input logic last_ref,
     // symbol stream
-    input  logic                                    sym_valid,
-    input  logic [      SYM_W-1:0]                  sym_value,
-    input  logic [  SYM_IDX_W-1:0]                  sym_index,
-    input  logic                                    sector_done,
-    input  logic                                    sector_abort,
+    input logic sym_valid,
+    input logic [SYM_W-1:0] sym_value,
+    input logic [SYM_IDX_W-1:0] sym_index,
+    input logic sector_done,
+    input logic sector_abort,
+    input logic [INTERLEAVES-1:0][ERASE_CNT_W-1:0] erase_count,
+    input logic [INTERLEAVES-1:0][ERASE_MAX-1:0][RS_POS_W-1:0] erase_pos,
     // registered stream of the sectors that hold a slot
-    output logic                                    st_valid,
-    output logic [      SYM_W-1:0]                  st_value,
-    output logic [  SYM_IDX_W-1:0]                  st_index,
-    output logic [ SLOT_IDX_W-1:0]                  st_slot,
-    output logic                                    st_start,
-    output logic                                    st_done,
-    output logic                                    st_abort,
+    output logic st_valid,
+    output logic [SYM_W-1:0] st_value,
+    output logic [SYM_IDX_W-1:0] st_index,
+    output logic [SLOT_IDX_W-1:0] st_slot,
+    output logic st_start,
+    output logic st_done,
+    output logic st_abort,
+    output logic [INTERLEAVES-1:0][ERASE_CNT_W-1:0] st_erase_count,  // held from st_done
+    output logic [INTERLEAVES-1:0][ERASE_MAX-1:0][RS_POS_W-1:0] st_erase_pos,
     // decoder
-    output logic [ SLOT_IDX_W-1:0]                  dec_slot,
-    input  logic                                    dec_post,
-    input  logic                                    dec_fail,
-    input  logic [STS_COUNT_W-1:0]                  dec_corrected,
-    input  logic [STS_COUNT_W-1:0]                  dec_erasures,
+    output logic [SLOT_IDX_W-1:0] dec_slot,
+    input logic dec_post,
+    input logic dec_fail,
+    input logic [STS_COUNT_W-1:0] dec_corrected,
+    input logic [STS_COUNT_W-1:0] dec_erasures,
     // output
-    input  logic                                    out_release,     // tlast beat accepted
-    output logic [      SLOTS-1:0]                  busy,
-    output logic [      SLOTS-1:0]                  decoded,
-    output logic [      SLOTS-1:0]                  due,
-    output logic [ SLOT_IDX_W-1:0]                  head,            // oldest busy slot
-    output logic [      SLOTS-1:0]                  slot_fail,
-    output logic [      SLOTS-1:0][STS_COUNT_W-1:0] slot_corrected,
-    output logic [      SLOTS-1:0][STS_COUNT_W-1:0] slot_erasures,
-    output logic [      SLOTS-1:0][      SEQ_W-1:0] slot_seq,
-    output logic [      SLOTS-1:0]                  slot_overrun,
+    input logic out_release,  // tlast beat accepted
+    output logic [SLOTS-1:0] busy,
+    output logic [SLOTS-1:0] decoded,
+    output logic [SLOTS-1:0] due,
+    output logic [SLOT_IDX_W-1:0] head,  // oldest busy slot
+    output logic [SLOTS-1:0] slot_fail,
+    output logic [SLOTS-1:0][STS_COUNT_W-1:0] slot_corrected,
+    output logic [SLOTS-1:0][STS_COUNT_W-1:0] slot_erasures,
+    output logic [SLOTS-1:0][SEQ_W-1:0] slot_seq,
+    output logic [SLOTS-1:0] slot_overrun,
     // events
-    output logic                                    overrun
+    output logic overrun
 );
 
   // The count starts the cycle after last_ref, the due flag is registered and
@@ -146,6 +150,13 @@ module tcr_rsdec_ctrl
   always_ff @(posedge clk) begin
     st_value <= sym_value;
     st_index <= sym_index;
+  end
+
+  always_ff @(posedge clk) begin
+    if (done_take) begin
+      st_erase_count <= erase_count;
+      st_erase_pos   <= erase_pos;
+    end
   end
 
   // SEQUENCE AND OVERRUN

@@ -2,45 +2,67 @@
 module tcr_rsdec_chk
   import tcr_pkg::*;
 #(
-    parameter int unsigned SLOT_IDX_W = $clog2(SLOTS)
+    parameter int unsigned SLOT_IDX_W = $clog2(SLOTS),
+    parameter int unsigned CORR_CYCLES = 880,
+    parameter int unsigned COUNT_W = $clog2(RS_PARITY + 1)
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
+    input logic                                                  clk,
+    input logic                                                  rst_n,
     // inputs
-    input logic                   found,
+    input logic                                                  found,
     // AXI4-Stream and status
-    input logic [     AXIS_W-1:0] m_axis_tdata,
-    input logic                   m_axis_tvalid,
-    input logic                   m_axis_tready,
-    input logic                   m_axis_tlast,
-    input logic                   sts_fail,
-    input logic [STS_COUNT_W-1:0] sts_corrected,
-    input logic [STS_COUNT_W-1:0] sts_erasures,
-    input logic [      SEQ_W-1:0] sts_seq,
-    input logic                   sts_overrun_before,
-    input logic                   evt_overrun,
+    input logic [     AXIS_W-1:0]                                m_axis_tdata,
+    input logic                                                  m_axis_tvalid,
+    input logic                                                  m_axis_tready,
+    input logic                                                  m_axis_tlast,
+    input logic                                                  sts_fail,
+    input logic [STS_COUNT_W-1:0]                                sts_corrected,
+    input logic [STS_COUNT_W-1:0]                                sts_erasures,
+    input logic [      SEQ_W-1:0]                                sts_seq,
+    input logic                                                  sts_overrun_before,
+    input logic                                                  evt_overrun,
     // slot control
-    input logic [      SLOTS-1:0] busy,
-    input logic [      SLOTS-1:0] decoded,
-    input logic [ SLOT_IDX_W-1:0] head,
-    input logic [      SLOTS-1:0] alloc,
-    input logic                   lr_take,
-    input logic [ SLOT_IDX_W-1:0] lr_slot,
-    input logic                   cur_valid,
-    input logic                   next_valid,
-    input logic                   st_valid,
-    input logic [ SLOT_IDX_W-1:0] st_slot,
-    input logic                   st_done,
-    input logic                   dec_post,
-    input logic [ SLOT_IDX_W-1:0] dec_slot,
+    input logic [      SLOTS-1:0]                                busy,
+    input logic [      SLOTS-1:0]                                decoded,
+    input logic [ SLOT_IDX_W-1:0]                                head,
+    input logic [      SLOTS-1:0]                                alloc,
+    input logic                                                  lr_take,
+    input logic [ SLOT_IDX_W-1:0]                                lr_slot,
+    input logic                                                  cur_valid,
+    input logic                                                  next_valid,
+    input logic                                                  st_valid,
+    input logic [ SLOT_IDX_W-1:0]                                st_slot,
+    input logic                                                  st_done,
+    input logic                                                  dec_post,
+    input logic [ SLOT_IDX_W-1:0]                                dec_slot,
     // slot ports
-    input logic                   wr_en,
-    input logic [ SLOT_IDX_W-1:0] wr_slot,
-    input logic                   crc_rd_en,
-    input logic                   out_rd_en,
-    input logic [ SLOT_IDX_W-1:0] out_rd_slot,
-    input logic                   out_rd_active,
-    input logic [      SLOTS-1:0] read_done
+    input logic                                                  wr_en,
+    input logic [ SLOT_IDX_W-1:0]                                wr_slot,
+    input logic                                                  crc_rd_en,
+    input logic                                                  out_rd_en,
+    input logic [ SLOT_IDX_W-1:0]                                out_rd_slot,
+    input logic                                                  out_rd_active,
+    input logic [      SLOTS-1:0]                                read_done,
+    // erasure lists
+    input logic                                                  sector_done,
+    input logic [INTERLEAVES-1:0][ERASE_CNT_W-1:0]               erase_count,
+    input logic [INTERLEAVES-1:0][  ERASE_MAX-1:0][RS_POS_W-1:0] erase_pos,
+    // correction engine
+    input logic                                                  corr_start,
+    input logic                                                  corr_done,
+    input logic                                                  corr_ram_en,
+    input logic                                                  kes_start,
+    input logic                                                  kes_busy,
+    input logic                                                  kes_ready,
+    input logic                                                  search_load,
+    input logic                                                  chien_busy,
+    input logic                                                  chien_scanning,
+    input logic                                                  root_push,
+    input logic [      COUNT_W:0]                                root_fill,
+    input logic                                                  fix_store,
+    input logic [    COUNT_W-1:0]                                fix_count,
+    input logic                                                  fix_idle,
+    input logic                                                  fix_op_busy
 );
 
   localparam longint FIRST_BEAT_DELAY = longint'(LATENCY_L) - longint'(LAST_REF_DELAY);
@@ -168,6 +190,73 @@ module tcr_rsdec_chk
   assert property (disable iff (!rst_n) found |-> !(cur_valid && next_valid))
   else $error("mark found with two sectors already in the symbol stream");
 
+  // ERASURE LISTS
+  for (genvar i = 0; i < INTERLEAVES; i++) begin : g_list
+    a_list_length :
+    assert property (disable iff (!rst_n) sector_done |-> erase_count[i] <= ERASE_CNT_W'(ERASE_MAX))
+    else $error("erasure list %0d longer than %0d", i, ERASE_MAX);
+
+    for (genvar k = 0; k < ERASE_MAX; k++) begin : g_entry
+      a_list_index :
+      assert property (disable iff (!rst_n)
+          sector_done && erase_count[i] > ERASE_CNT_W'(k) |-> erase_pos[i][k] < RS_POS_W'(RS_N))
+      else $error("erasure %0d of interleave %0d outside the code", k, i);
+    end
+  end
+
+  // CORRECTION ENGINE
+  // Solver: one load, 40 locator steps and 40 evaluator steps. Chien: 108
+  // groups of eight positions. The engine hands over at a fixed cycle.
+  localparam int unsigned KES_CYCLES = 1 + 2 * RS_PARITY;
+  localparam int unsigned CHIEN_GROUPS = (RS_N + 7) / 8;
+
+  int unsigned passes;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || corr_start) begin
+      passes <= 0;
+    end else if (search_load) begin
+      passes <= passes + 1;
+    end
+  end
+
+  a_kes_steps :
+  assert property (disable iff (!rst_n) kes_start |=> !kes_ready [* KES_CYCLES - 1] ##1 kes_ready)
+  else $error("solver result not exactly %0d cycles after its start", KES_CYCLES);
+
+  a_chien_groups :
+  assert property (disable iff (!rst_n)
+      search_load |=> chien_scanning [* CHIEN_GROUPS] ##1 !chien_scanning)
+  else $error("Chien pass not exactly %0d groups", CHIEN_GROUPS);
+
+  a_corr_time :
+  assert property (disable iff (!rst_n) corr_start |=> !corr_done [* CORR_CYCLES] ##1 corr_done)
+  else $error("correction result not exactly %0d cycles after the handoff", CORR_CYCLES);
+
+  a_corr_idle_at_done :
+  assert property (disable iff (!rst_n)
+      corr_done |-> passes == INTERLEAVES && !kes_busy && !chien_busy && fix_idle
+      && !fix_op_busy)
+  else $error("correction engine still busy at its fixed end");
+
+  a_handoff_engine_idle :
+  assert property (disable iff (!rst_n) corr_start |-> !kes_busy && !chien_busy && fix_idle)
+  else $error("syndrome handoff while the correction engine is busy");
+
+  a_root_fifo :
+  assert property (disable iff (!rst_n) root_push |-> root_fill <= (COUNT_W + 1)'(RS_PARITY))
+  else $error("root FIFO overflow");
+
+  a_fix_fifo :
+  assert property (disable iff (!rst_n) fix_store |-> fix_count < COUNT_W'(RS_PARITY))
+  else $error("correction FIFO overflow");
+
+  a_fix_slot :
+  assert property (disable iff (!rst_n)
+      corr_ram_en |-> decoding && busy[dec_slot] && !decoded[dec_slot] && !read_done[dec_slot]
+      && !(out_rd_active && out_rd_slot == dec_slot) && !crc_rd_en)
+  else $error("correction write-back on slot %0d outside its decode", dec_slot);
+
   // SLOT OWNERSHIP
   a_overrun_drop :
   assert property (disable iff (!rst_n) evt_overrun |-> found && &busy && alloc == '0)
@@ -192,6 +281,7 @@ module tcr_rsdec_chk
     assert property (disable iff (!rst_n) $onehot0(
         {
           wr_en && wr_slot == SLOT_IDX_W'(s),
+          corr_ram_en && dec_slot == SLOT_IDX_W'(s),
           crc_rd_en && dec_slot == SLOT_IDX_W'(s),
           out_rd_en && out_rd_slot == SLOT_IDX_W'(s)
         }
@@ -201,7 +291,9 @@ module tcr_rsdec_chk
 
 endmodule
 
-bind tcr_rsdec tcr_rsdec_chk u_rsdec_chk (
+bind tcr_rsdec tcr_rsdec_chk #(
+    .CORR_CYCLES(CORR_CYCLES)
+) u_rsdec_chk (
     .clk               (clk),
     .rst_n             (rst_n),
     .found             (syncpos.found),
@@ -234,5 +326,23 @@ bind tcr_rsdec tcr_rsdec_chk u_rsdec_chk (
     .out_rd_en         (out_rd_en),
     .out_rd_slot       (out_rd_slot),
     .out_rd_active     (u_out.rd_active),
-    .read_done         (u_out.read_done)
+    .read_done         (u_out.read_done),
+    .sector_done       (in.sector_done),
+    .erase_count       (in.erase_count),
+    .erase_pos         (in.erase_pos),
+    .corr_start        (syn_valid),
+    .corr_done         (corr_done),
+    .corr_ram_en       (corr_ram_en),
+    .kes_start         (u_corr.kes_start),
+    .kes_busy          (u_corr.kes_busy),
+    .kes_ready         (u_corr.kes_ready),
+    .search_load       (u_corr.search_load),
+    .chien_busy        (u_corr.chien_busy),
+    .chien_scanning    (u_corr.u_chien.scanning),
+    .root_push         (u_corr.u_chien.way_valid),
+    .root_fill         (u_corr.u_chien.fill_next),
+    .fix_store         (u_corr.u_fix.store),
+    .fix_count         (u_corr.u_fix.count[u_corr.u_fix.fill_bank]),
+    .fix_idle          (u_corr.u_fix.used == '0),
+    .fix_op_busy       (u_corr.ram_en)
 );

@@ -1,4 +1,5 @@
 rtl/tcr_pkg.sv
+rtl/tcr_rsdec_gf_pkg.sv
 rtl/tcr_syncpos_if.sv
 rtl/tcr_lastref_if.sv
 rtl/tcr_sym_if.sv
@@ -8,6 +9,9 @@ rtl/sim/fakeram_256x128.sv
 rtl/tcr_rsdec_ctrl.sv
 rtl/tcr_rsdec_fill.sv
 rtl/tcr_rsdec_syn.sv
+rtl/tcr_rsdec_kes.sv
+rtl/tcr_rsdec_chien.sv
+rtl/tcr_rsdec_fix.sv
 rtl/tcr_rsdec_corr.sv
 rtl/tcr_rsdec_crc.sv
 rtl/tcr_rsdec_out.sv

@@ -5,7 +5,8 @@ module tcr_rsdec_tb;
 
   localparam longint FIRST_BEAT_DELAY = longint'(LATENCY_L - LAST_REF_DELAY);
   localparam int unsigned DONE_WINDOW = 60;  // last_ref to sector_done at most
-  localparam longint TIMEOUT_CYCLES = 400_000;
+  localparam longint TIMEOUT_CYCLES = 400_000;  // with the default 12 random sectors
+  localparam longint SECTOR_CYCLES = 6_000;  // per extra random sector
 
   // DUT
   logic                   clk = 1'b0;
@@ -53,6 +54,7 @@ module tcr_rsdec_tb;
   } ready_mode_e;
 
   longint cycle = 0;
+  longint timeout_cycles = TIMEOUT_CYCLES;
   int errors = 0;
   int passed = 0;
   int failed = 0;
@@ -73,6 +75,7 @@ module tcr_rsdec_tb;
   int first_beats = 0;
   int blocked_beats = 0;
   int accepted_beats = 0;
+  int flagged_bad = 0;  // delivered sectors the reference could not restore
   bit stalled = 0;
   logic [AXIS_W-1:0] stalled_data;
   logic [SEQ_W+STS_COUNT_W*2+1:0] stalled_sts;
@@ -121,9 +124,22 @@ module tcr_rsdec_tb;
     mark_now(s);
   endtask
 
+  // The lists are valid with sector_done only, so they carry garbage after it.
   task automatic send_done(rs_sector s);
     sym_bus.sector_done = 1'b1;
+    for (int il = 0; il < INTERLEAVES; il++) begin
+      sym_bus.erase_count[il] = ERASE_CNT_W'(s.erase[il].size());
+      for (int k = 0; k < ERASE_MAX; k++) begin
+        sym_bus.erase_pos[il][k] = k < s.erase[il].size() ? RS_POS_W'(s.erase[il][k])
+            : RS_POS_W'($urandom_range(0, RS_N - 1));
+      end
+    end
     if (!s.dropped) decoding = s;
+    step();
+    for (int il = 0; il < INTERLEAVES; il++) begin
+      sym_bus.erase_count[il]  = ERASE_CNT_W'($urandom_range(0, ERASE_MAX));
+      sym_bus.erase_pos[il][0] = RS_POS_W'($urandom());
+    end
   endtask
 
   // Symbols with random gaps, last_ref before the last few symbols, done
@@ -181,7 +197,6 @@ module tcr_rsdec_tb;
       if (next != null && cycle == next_at) mark_now(next);
       if (cycle == done_at) send_done(s);
     end
-    step();
     streaming = 1'b0;
   endtask
 
@@ -257,22 +272,39 @@ module tcr_rsdec_tb;
           end
           if (sts_fail !== s.exp_fail || sts_seq !== SEQ_W'(s.seq)
               || sts_overrun_before !== s.overrun_before
-              || sts_corrected !== '0 || sts_erasures !== '0) begin
+              || sts_corrected !== STS_COUNT_W'(s.exp_corrected)
+              || sts_erasures !== STS_COUNT_W'(s.exp_erasures)) begin
             fail($sformatf(
-                 "%s status fail %b seq %0d overrun %b, expected %b %0d %b",
+                 "%s status fail %b seq %0d overrun %b corrected %0d erasures %0d, expected %b %0d %b %0d %0d",
                  s.name,
                  sts_fail,
                  sts_seq,
                  sts_overrun_before,
+                 sts_corrected,
+                 sts_erasures,
                  s.exp_fail,
                  s.seq,
-                 s.overrun_before
+                 s.overrun_before,
+                 s.exp_corrected,
+                 s.exp_erasures
                  ));
           end
           if (m_axis_tlast !== (out_beat == SECTOR_BEATS - 1)) begin
             fail($sformatf("%s tlast %b on beat %0d", s.name, m_axis_tlast, out_beat));
           end
           if (m_axis_tready) begin
+            // A sector that goes out without sts_fail must be the one written.
+            if (sts_fail === 1'b0) begin
+              for (int i = 0; i < AXIS_W / 8; i++) begin
+                if (m_axis_tdata[8*i+:8] !== s.user[8*out_beat+i]) begin
+                  fail(
+                      $sformatf(
+                      "%s passed without sts_fail but differs at byte %0d", s.name, 8 * out_beat + i
+                      ));
+                  break;
+                end
+              end
+            end
             for (int i = 0; i < AXIS_W / 8; i++) begin
               if (m_axis_tdata[8*i+:8] !== s.exp_data[8*out_beat+i]) begin
                 fail($sformatf(
@@ -294,12 +326,14 @@ module tcr_rsdec_tb;
         fail("delivered pulse not with the tlast acceptance");
       end
       if (evt_bus.delivered === 1'b1) begin
-        if (evt_bus.failed !== s.exp_fail || evt_bus.corrected !== '0 || evt_bus.erasures !== '0) begin
+        if (evt_bus.failed !== s.exp_fail || evt_bus.corrected !== STS_COUNT_W'(s.exp_corrected)
+            || evt_bus.erasures !== STS_COUNT_W'(s.exp_erasures)) begin
           fail($sformatf("%s delivery events wrong", s.name));
         end
         void'(expect_q.pop_front());
         slots_busy--;
         delivered++;
+        if (!s.restored()) flagged_bad++;
         have_tlast = 1'b1;
         tlast_cycle = cycle;
         out_beat = 0;
@@ -311,7 +345,7 @@ module tcr_rsdec_tb;
       stalled_sts = sts;
     end
     cycle++;
-    if (cycle > TIMEOUT_CYCLES) begin
+    if (cycle > timeout_cycles) begin
       $error("testbench timeout");
       $finish;
     end
@@ -337,6 +371,31 @@ module tcr_rsdec_tb;
             end
           end
         end
+      end
+    end
+  end
+
+  // DECODE TIME
+  // Cycles from the syndrome handoff to the last cycle with engine activity,
+  // and the slack between the end of the CRC pass and the first beat.
+  longint engine_start = 0;
+  longint engine_last = 0;
+  longint worst_decode = 0;
+  longint least_margin = LATENCY_L;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_corr.start) engine_start = cycle;
+      if (dut.u_corr.u_kes.busy || dut.u_corr.chien_busy || dut.u_corr.u_fix.used != '0
+          || dut.u_corr.ram_en) begin
+        engine_last = cycle;
+      end
+      if (dut.u_corr.done && engine_last - engine_start + 1 > worst_decode) begin
+        worst_decode = engine_last - engine_start + 1;
+      end
+      if (dut.dec_post && decoding != null
+          && decoding.lr_cycle + FIRST_BEAT_DELAY - cycle < least_margin) begin
+        least_margin = decoding.lr_cycle + FIRST_BEAT_DELAY - cycle;
       end
     end
   end
@@ -382,17 +441,80 @@ module tcr_rsdec_tb;
   endtask
 
   // TESTS
+  // The reference decoder against the galois vectors and known patterns
   task automatic test_reference();
     byte unsigned digits[] = '{"1", "2", "3", "4", "5", "6", "7", "8", "9"};
     rs_sector s = new_sector("reference");
+    rs_sector r = new_sector("reference_capacity");
+    rs_sector m = new_sector("reference_miscorrect");
     bit ok = crc32(digits) == 32'hCBF4_3926;
     ok &= rs_gen[RS_PARITY] == 1;
-    ok &= s.syndromes_zero() && !s.exp_fail;
+    ok &= s.syndromes_zero() && !s.exp_fail && s.exp_corrected == 0;
     s.corrupt(DATA_SYMS + 5);
     s.predict();
-    ok &= !s.syndromes_zero() && s.exp_fail;
+    ok &= !s.syndromes_zero() && !s.exp_fail && s.restored() && s.exp_corrected == 1;
+    for (int il = 0; il < INTERLEAVES; il++) r.pattern(il, 10 + 2 * il, 20 - 4 * il);
+    r.predict();
+    ok &= r.within_capacity() && r.restored() && !r.exp_fail && r.exp_corrected == r.changed();
+    m.pattern(1, 0, RS_PARITY, PICK_DATA, 100);
+    m.pattern(1, 1, 0, PICK_DATA);
+    m.predict();
+    ok &= !m.rs_fail[1] && !m.restored() && !m.crc_ok && m.exp_fail;
+    ok &= galois_vectors();
     check("reference", ok);
   endtask
+
+  // Each vector's received word goes into interleave 0 of a zero sector.
+  function automatic bit galois_vectors();
+    int fd = $fopen("dv/tests/cases/rs_vectors.txt", "r");
+    string tag;
+    int count;
+    int unsigned word[RS_N];
+    int unsigned decoded[RS_N];
+    int matched = 0;
+    bit ok = 1;
+    rs_sector v = new("galois");
+    if (fd == 0) begin
+      $display("ERROR: no galois vectors");
+      return 0;
+    end
+    while ($fscanf(
+        fd, "%s", tag
+    ) == 1) begin
+      if (tag == "received") begin
+        foreach (word[j]) void'($fscanf(fd, "%h", word[j]));
+        v.user = '{default: 0};
+        v.pad  = '0;
+        v.encode();
+        foreach (word[j]) v.sym[INTERLEAVES*j] = word[j];
+        void'($fscanf(fd, "%s %d", tag, count));
+        for (int k = 0; k < count; k++) begin
+          int pos;
+          void'($fscanf(fd, "%d", pos));
+          v.erase[0].push_back(pos);
+        end
+        void'($fscanf(fd, "%s", tag));
+        v.predict();
+        for (int m = 0; m < RS_PARITY; m++) begin
+          int unsigned value;
+          void'($fscanf(fd, "%h", value));
+          if (value != v.syn[0][m]) ok = 0;
+        end
+        void'($fscanf(fd, "%s %d", tag, count));
+        foreach (decoded[j]) void'($fscanf(fd, "%h", decoded[j]));
+        if (count >= 0) begin
+          foreach (decoded[j]) if (v.dec[INTERLEAVES*j] != decoded[j]) ok = 0;
+          if (v.rs_fail[0]) ok = 0;
+          matched++;
+        end
+      end else begin
+        void'($fgets(tag, fd));
+      end
+    end
+    $fclose(fd);
+    if (!ok || matched < 10) $display("ERROR: reference decoder differs from galois");
+    return ok && matched >= 10;
+  endfunction
 
   task automatic test_clean();
     rs_sector s = new_sector("clean");
@@ -415,7 +537,8 @@ module tcr_rsdec_tb;
     send_sector(check_err);
     send_sector(pad_err);
     wait_drained();
-    check("corrupted_symbol", data_err.exp_fail && check_err.exp_fail && pad_err.exp_fail);
+    check("corrupted_symbol",
+          data_err.restored() && check_err.restored() && pad_err.restored() && !pad_err.exp_fail);
   endtask
 
   task automatic test_crc_mismatch();
@@ -513,10 +636,198 @@ module tcr_rsdec_tb;
     check("reset_mid_output", hit && c.seq == 0 && !c.overrun_before);
   endtask
 
+  // CORRECTION CASES
+  // Sends the sectors with random gaps, so each one streams in while the one
+  // before it is decoded and output.
+  task automatic run_sectors(rs_sector list[$]);
+    foreach (list[i]) begin
+      send_sector(list[i]);
+      idle($urandom_range(0, 40));
+    end
+    wait_drained();
+  endtask
+
+  function automatic bit all_restored(rs_sector list[$]);
+    foreach (list[i])
+    if (!list[i].within_capacity() || !list[i].restored() || list[i].exp_fail) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit all_failed(rs_sector list[$]);
+    foreach (list[i]) if (list[i].restored() || !list[i].exp_fail) return 0;
+    return 1;
+  endfunction
+
+  function automatic rs_sector pattern_sector(string name, int e[INTERLEAVES], int er[INTERLEAVES],
+                                              pick_e pick = PICK_ANY, int unsigned wrong_pct = 50);
+    rs_sector s = new(name);
+    s.fill_random();
+    for (int il = 0; il < INTERLEAVES; il++) s.pattern(il, e[il], er[il], pick, wrong_pct);
+    s.predict();
+    return s;
+  endfunction
+
+  task automatic test_random_correctable(int unsigned sectors);
+    rs_sector list[$];
+    for (int n = 0; n < sectors; n++) begin
+      int e[INTERLEAVES];
+      int er[INTERLEAVES];
+      pick_e pick = pick_e'($urandom_range(PICK_ANY, PICK_HIGH));
+      foreach (e[il]) begin
+        er[il] = $urandom_range(0, RS_PARITY);
+        e[il]  = $urandom_range(0, (RS_PARITY - er[il]) / 2);
+      end
+      list.push_back(pattern_sector($sformatf("random_%0d", n), e, er, pick));
+    end
+    run_sectors(list);
+    check("random_correctable", all_restored(list));
+  endtask
+
+  task automatic test_erasures_40();
+    rs_sector list[$];
+    list.push_back(pattern_sector(
+                   "erasures_40_wrong", '{0, 0, 0, 0}, '{40, 40, 40, 40}, PICK_ANY, 100));
+    list.push_back(pattern_sector(
+                   "erasures_40_mixed", '{0, 0, 0, 0}, '{40, 40, 40, 40}, PICK_DATA, 50));
+    list.push_back(pattern_sector("erasures_40_right", '{0, 0, 0, 0}, '{40, 40, 40, 40}, PICK_ANY, 0
+                   ));
+    run_sectors(list);
+    check("erasures_40", all_restored(list
+          ) && list[0].exp_corrected == 160 && list[0].exp_erasures == 160 &&
+              list[2].exp_corrected == 0);
+  endtask
+
+  task automatic test_errors_20();
+    rs_sector list[$];
+    list.push_back(pattern_sector("errors_20", '{20, 20, 20, 20}, '{0, 0, 0, 0}));
+    list.push_back(pattern_sector("errors_20_data", '{20, 20, 20, 20}, '{0, 0, 0, 0}, PICK_DATA));
+    run_sectors(list);
+    check("errors_20", all_restored(list) && list[0].exp_corrected == 80);
+  endtask
+
+  task automatic test_errors_19_erasures_2();
+    rs_sector list[$];
+    list.push_back(pattern_sector(
+                   "errors_19_erasures_2", '{19, 19, 19, 19}, '{2, 2, 2, 2}, PICK_ANY, 100));
+    list.push_back(pattern_sector(
+                   "errors_19_erasures_2_right", '{19, 0, 19, 5}, '{2, 40, 2, 30}, PICK_ANY, 0));
+    run_sectors(list);
+    check("errors_19_erasures_2", all_restored(list));
+  endtask
+
+  // Pad symbols are index 819 of every interleave; symbol 3,276 also ends
+  // slot word 255.
+  task automatic test_pad_symbols();
+    rs_sector list[$];
+    rs_sector a = new("pad_errors");
+    rs_sector b = new("pad_erasures");
+    rs_sector c = new("pad_and_check");
+    a.fill_random();
+    b.fill_random();
+    c.fill_random();
+    for (int il = 0; il < INTERLEAVES; il++) begin
+      a.corrupt(INTERLEAVES * PAD_INDEX + il);
+      a.pattern(il, 5, 10);
+      b.add_erasure(il, PAD_INDEX, 1);
+      b.pattern(il, 10, 19, PICK_CHECK, 100);
+      c.add_erasure(il, PAD_INDEX, il[0]);
+      if (!il[0]) c.corrupt(INTERLEAVES * PAD_INDEX + il);
+      c.pattern(il, 12, 10, PICK_HIGH);
+    end
+    a.predict();
+    b.predict();
+    c.predict();
+    list = '{a, b, c};
+    run_sectors(list);
+    check("pad_symbols", all_restored(list));
+  endtask
+
+  task automatic test_straddle();
+    rs_sector list[$];
+    list.push_back(pattern_sector("straddle_errors", '{20, 20, 20, 20}, '{0, 0, 0, 0}, PICK_STRADDLE
+                   ));
+    list.push_back(pattern_sector(
+                   "straddle_mixed", '{10, 5, 15, 0}, '{20, 30, 10, 40}, PICK_STRADDLE, 100));
+    run_sectors(list);
+    check("straddle", all_restored(list));
+  endtask
+
+  // Every interleave at capacity: the longest write-back (40 straddling
+  // corrections each), the longest Forney drain (roots at the end of the
+  // search) and 20 errors each.
+  task automatic test_capacity_all();
+    rs_sector list[$];
+    list.push_back(pattern_sector(
+                   "capacity_writeback", '{0, 0, 0, 0}, '{40, 40, 40, 40}, PICK_STRADDLE, 100));
+    list.push_back(pattern_sector(
+                   "capacity_late_roots", '{0, 0, 0, 0}, '{40, 40, 40, 40}, PICK_CHECK, 100));
+    list.push_back(pattern_sector("capacity_errors", '{20, 20, 20, 20}, '{0, 0, 0, 0}, PICK_STRADDLE
+                   ));
+    list.push_back(pattern_sector(
+                   "capacity_mixed", '{20, 15, 10, 1}, '{0, 10, 20, 38}, PICK_HIGH, 100));
+    run_sectors(list);
+    check("capacity_all", all_restored(list));
+  endtask
+
+  // 40 erasures and one error outside them decode to another codeword, which
+  // only the CRC catches.
+  task automatic test_beyond_capacity(int unsigned random_sectors);
+    rs_sector list[$];
+    rs_sector miscorrect = new("erasures_40_plus_error");
+    bit ok;
+    list.push_back(pattern_sector("errors_21", '{21, 3, 0, 21}, '{0, 4, 0, 0}));
+    miscorrect.fill_random();
+    miscorrect.pattern(2, 0, RS_PARITY, PICK_DATA, 100);
+    miscorrect.pattern(2, 1, 0, PICK_DATA);
+    miscorrect.predict();
+    list.push_back(miscorrect);
+    // At least one interleave beyond capacity, the others anywhere
+    for (int n = 0; n < random_sectors; n++) begin
+      int e[INTERLEAVES];
+      int er[INTERLEAVES];
+      int beyond = $urandom_range(0, INTERLEAVES - 1);
+      foreach (e[il]) begin
+        er[il] = $urandom_range(0, RS_PARITY);
+        if (il == beyond || $urandom_range(0, 2) == 0) begin
+          e[il] = $urandom_range((RS_PARITY - er[il]) / 2 + 1, RS_PARITY);
+        end else begin
+          e[il] = $urandom_range(0, (RS_PARITY - er[il]) / 2);
+        end
+      end
+      list.push_back(pattern_sector($sformatf("beyond_%0d", n), e, er, PICK_ANY, 100));
+    end
+    ok = !miscorrect.rs_fail[2] && !miscorrect.crc_ok;
+    run_sectors(list);
+    check("beyond_capacity", ok && all_failed(list));
+  endtask
+
+  // The reset lands while the engine writes corrections back.
+  task automatic test_reset_mid_decode();
+    rs_sector a = pattern_sector(
+        "reset_decode", '{0, 0, 0, 0}, '{40, 40, 40, 40}, PICK_STRADDLE, 100
+    );
+    rs_sector b = pattern_sector("after_reset_decode", '{20, 0, 5, 1}, '{0, 0, 30, 2});
+    bit hit = 0;
+    send_sector(a);
+    while (!(dut.u_corr.ram_en === 1'b1 && dut.u_corr.ram_we === 1'b1)) step();
+    idle($urandom_range(0, 200));
+    rst_n = 1'b0;
+    hit   = 1'b1;
+    release_reset(3);
+    idle(20);
+    send_sector(b);
+    wait_drained();
+    check("reset_mid_decode", hit && b.seq == 0);
+  endtask
+
   // MAIN
   initial begin
     int unsigned seed;
+    int unsigned random_sectors = 12;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    if ($value$plusargs("random_sectors=%d", random_sectors) && random_sectors > 12) begin
+      timeout_cycles += SECTOR_CYCLES * 2 * longint'(random_sectors - 12);
+    end
     gf_init();
     rst_n = 1'b0;
     m_axis_tready = 1'b1;
@@ -543,8 +854,20 @@ module tcr_rsdec_tb;
     test_abort();
     test_overrun_then_abort();
     test_reset();
+    test_random_correctable(random_sectors);
+    test_erasures_40();
+    test_errors_20();
+    test_errors_19_erasures_2();
+    test_pad_symbols();
+    test_straddle();
+    test_capacity_all();
+    test_beyond_capacity(random_sectors / 2 + 2);
+    test_reset_mid_decode();
     idle(10);
 
+    $display("decode: longest %0d cycles of %0d, least margin to the first beat %0d cycles",
+             worst_decode, dut.CORR_CYCLES, least_margin);
+    $display("uncorrectable sectors delivered, all flagged: %0d", flagged_bad);
     $display("rsdec: %0d passed, %0d failed (%0d beats, %0d cycles)", passed, failed,
              accepted_beats, cycle);
     if (failed != 0) $error("rsdec unit test failed");
