@@ -18,6 +18,7 @@ rtl/tcr_itr_gearbox.sv
 rtl/tcr_itr.sv
 rtl/tcr_eq.sv
 rtl/tcr_det_table.sv
+rtl/tcr_det_rel.sv
 rtl/tcr_det.sv
 rtl/tcr_sync_corr.sv
 rtl/tcr_sync.sv

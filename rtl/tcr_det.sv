@@ -13,7 +13,8 @@ module tcr_det
   localparam int unsigned LOOKAHEAD = FILTER_TAPS - 1;  // bits taken from the next word
   localparam int unsigned WINDOW = LANES + LOOKAHEAD;
   localparam int unsigned PRODUCT_W = DET_COEF_W + EQ_W;
-  localparam int unsigned MARGIN_W = FILT_W + 1;
+  localparam int unsigned ENTRY_W = FILT_W + 1;  // threshold table entries, kept exact
+  localparam int unsigned MARGIN_W = ENTRY_W + 1;
   localparam int unsigned INDEX_W = $clog2(DET_READY_B2B + 1);
   // The back-to-back expansion starts on the equalizer's change-over word, by which the snapshot
   // is ready, and ends well before word DET_READY_B2B.
@@ -75,17 +76,23 @@ module tcr_det
   end
 
   // THRESHOLD TABLE
-  logic [FILTERS-1:0][FILTER_TAPS-1:0][DET_COEF_W-1:0] coef;
-  logic [        1:0][     DTAB_W-1:0]                 dtab;
-  logic [   HYPS-1:0][ BOUNDARIES-1:0][    FILT_W-1:0] threshold;
+  logic [    FILTERS-1:0][FILTER_TAPS-1:0][DET_COEF_W-1:0] coef;
+  logic [            1:0][     DTAB_W-1:0]                 dtab;
+  logic [ BOUNDARIES-1:0][REL_SCALE_W-1:0]                 rel_scale;
+  logic [REL_SHIFT_W-1:0]                                  rel_shift;
+  logic [       HYPS-1:0][ BOUNDARIES-1:0][   ENTRY_W-1:0] threshold;
 
-  tcr_det_table u_table (
+  tcr_det_table #(
+      .ENTRY_W(ENTRY_W)
+  ) u_table (
       .clk      (clk),
       .rst_n    (rst_n),
       .start    (expand_start),
       .snapshot (snap.data),
       .coef     (coef),
       .dtab     (dtab),
+      .rel_scale(rel_scale),
+      .rel_shift(rel_shift),
       .threshold(threshold)
   );
 
@@ -231,9 +238,16 @@ module tcr_det
     end
   end
 
+  logic [LANES-1:0][FILTERS-1:0][FILT_W-1:0] s2_filter;  // for the reliability margins
+
   always_ff @(posedge clk) begin
     s2_tent      <= s1_tent;
     s2_candidate <= candidate;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int m = 0; m < FILTERS; m++) begin
+        s2_filter[lane][m] <= s1_filter[lane][m];
+      end
+    end
   end
 
   // MUX CHAIN
@@ -262,36 +276,50 @@ module tcr_det
     decision = chain;
   end
 
-  // OUTPUT
   // Words that are not ready decide -1 everywhere and feed -1 back.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      prior            <= '0;
-      out.valid        <= 1'b0;
-      out.ready        <= 1'b0;
-      out.read_start   <= 1'b0;
-      out.sector_start <= 1'b0;
-      out.read_end     <= 1'b0;
-      out.gate         <= '0;
-    end else begin
-      if (s2_valid) begin
-        prior <= s2_ready ? decision[LANES-1-:SPAN] : '0;
-      end
-      out.valid        <= s2_valid;
-      out.ready        <= s2_ready;
-      out.read_start   <= s2_read_start;
-      out.sector_start <= s2_sector_start;
-      out.read_end     <= s2_read_end;
-      out.gate         <= s2_gate;
+      prior <= '0;
+    end else if (s2_valid) begin
+      prior <= s2_ready ? decision[LANES-1-:SPAN] : '0;
     end
   end
 
-  always_ff @(posedge clk) begin
-    out.nrz  <= s2_ready ? decision : '0;
-    out.tent <= s2_tent;
+  // PREVIOUS-DECISION SENSITIVITY
+  // Hypotheses 2g and 2g + 1 differ in the previous decision alone. Worked out beside the
+  // chain, so the reliability stages only select one bit per lane.
+  logic [LANES-1:0][HYPS/2-1:0] sensitive;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int g = 0; g < HYPS / 2; g++) begin
+        sensitive[lane][g] = s2_candidate[lane][2*g] ^ s2_candidate[lane][2*g+1];
+      end
+    end
   end
 
-  // Hard decisions only, every bit at full reliability.
-  assign out.rel = '1;
+  // RELIABILITY AND OUTPUT
+  tcr_det_rel #(
+      .ENTRY_W(ENTRY_W)
+  ) u_rel (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .word_valid       (s2_valid),
+      .word_ready       (s2_ready),
+      .word_read_start  (s2_read_start),
+      .word_sector_start(s2_sector_start),
+      .word_read_end    (s2_read_end),
+      .word_gate        (s2_gate),
+      .word_tent        (s2_tent),
+      .decision         (decision),
+      .prior            (prior_used),
+      .filter           (s2_filter),
+      .sensitive        (sensitive),
+      .threshold        (threshold),
+      .dtab             (dtab),
+      .rel_scale        (rel_scale),
+      .rel_shift        (rel_shift),
+      .out              (out)
+  );
 
 endmodule

@@ -1,14 +1,18 @@
 // Detector fields of one sector and the per-hypothesis threshold table expanded from them.
 module tcr_det_table
   import tcr_pkg::*;
-(
+#(
+    parameter int unsigned ENTRY_W = FILT_W + 1
+) (
     input logic clk,
     input logic rst_n,
     input logic start,  // latch the snapshot and expand
     input logic [SNAP_W-1:0] snapshot,
     output logic [FILTERS-1:0][FILTER_TAPS-1:0][DET_COEF_W-1:0] coef,
     output logic [1:0][DTAB_W-1:0] dtab,
-    output logic [HYPS-1:0][BOUNDARIES-1:0][FILT_W-1:0] threshold
+    output logic [BOUNDARIES-1:0][REL_SCALE_W-1:0] rel_scale,
+    output logic [REL_SHIFT_W-1:0] rel_shift,
+    output logic [HYPS-1:0][BOUNDARIES-1:0][ENTRY_W-1:0] threshold
 );
 
   localparam int unsigned CASES = 2;
@@ -18,8 +22,6 @@ module tcr_det_table
   localparam int unsigned STEP_W = $clog2(TABLE_STEPS);
   localparam int unsigned PRODUCT_W = DET_COEF_W + RESP_W;
   localparam int unsigned SUM_W = FILT_W + 2;
-  localparam logic signed [SUM_W-1:0] ENTRY_MAX = SUM_W'((1 << (FILT_W - 1)) - 1);
-  localparam logic signed [SUM_W-1:0] ENTRY_MIN = -SUM_W'(1 << (FILT_W - 1));
 
   typedef enum logic [1:0] {
     EXPAND_IDLE,
@@ -66,11 +68,15 @@ module tcr_det_table
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      coef <= '0;
-      dtab <= '0;
+      coef      <= '0;
+      dtab      <= '0;
+      rel_scale <= '0;
+      rel_shift <= '0;
     end else if (start) begin
-      coef <= snapshot[F_DET_Q+:FILTERS*FILTER_TAPS*DET_COEF_W];
-      dtab <= snapshot[F_DTAB+:CASES*DTAB_W];
+      coef      <= snapshot[F_DET_Q+:FILTERS*FILTER_TAPS*DET_COEF_W];
+      dtab      <= snapshot[F_DTAB+:CASES*DTAB_W];
+      rel_scale <= snapshot[F_REL_SCALE+:BOUNDARIES*REL_SCALE_W];
+      rel_shift <= snapshot[F_REL_SHIFT+:REL_SHIFT_W];
     end
   end
 
@@ -126,12 +132,11 @@ module tcr_det_table
   end
 
   // TABLE ENTRIES
-  // Entries are clamped to FILT_W bits. Filter outputs never exceed 3 * 2^16 in magnitude,
-  // so the clamp does not change any comparison.
-  logic signed [ SUM_W-1:0] isi       [HYPS_PER_STEP] [   FILTERS];
-  logic signed [ SUM_W-1:0] entry     [HYPS_PER_STEP] [BOUNDARIES];
-  logic        [FILT_W-1:0] entry_sat [HYPS_PER_STEP] [BOUNDARIES];
-  logic        [  SPAN-1:0] hypothesis[HYPS_PER_STEP];
+  // Entries are kept whole, without a clamp, because the reliability needs the exact distance
+  // from the filter output. Their magnitude stays below 2^20, so ENTRY_W bits hold every one.
+  logic signed [SUM_W-1:0] isi       [HYPS_PER_STEP] [   FILTERS];
+  logic signed [SUM_W-1:0] entry     [HYPS_PER_STEP] [BOUNDARIES];
+  logic        [ SPAN-1:0] hypothesis[HYPS_PER_STEP];
 
   always_comb begin
     for (int x = 0; x < HYPS_PER_STEP; x++) begin
@@ -148,13 +153,6 @@ module tcr_det_table
       end
       for (int b = 0; b < BOUNDARIES; b++) begin
         entry[x][b] = (SUM_W'(boundary_thr[x][b]) <<< DET_COEF_FRAC) + isi[x][boundary_filter(b)];
-        if (entry[x][b] > ENTRY_MAX) begin
-          entry_sat[x][b] = FILT_W'(ENTRY_MAX);
-        end else if (entry[x][b] < ENTRY_MIN) begin
-          entry_sat[x][b] = FILT_W'(ENTRY_MIN);
-        end else begin
-          entry_sat[x][b] = FILT_W'(entry[x][b]);
-        end
       end
     end
   end
@@ -163,7 +161,7 @@ module tcr_det_table
     if (state == EXPAND_TABLE) begin
       for (int x = 0; x < HYPS_PER_STEP; x++) begin
         for (int b = 0; b < BOUNDARIES; b++) begin
-          threshold[hypothesis[x]][b] <= entry_sat[x][b];
+          threshold[hypothesis[x]][b] <= ENTRY_W'(entry[x][b]);
         end
       end
     end

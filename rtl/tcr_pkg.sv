@@ -52,7 +52,7 @@ package tcr_pkg;
   localparam int unsigned DET_THR_W = 12;
   localparam int unsigned RESP_TAPS = 5;  // g0..g4
   localparam int unsigned RESP_W = 8;
-  localparam int unsigned FILT_W = 20;  // filter outputs and table entries
+  localparam int unsigned FILT_W = 20;  // filter outputs
   localparam int unsigned DTAB_W = 32;
 
   // SECTOR FORMAT

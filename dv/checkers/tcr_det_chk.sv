@@ -2,35 +2,50 @@
 module tcr_det_chk
   import tcr_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         in_valid,
-    input logic [LANES-1:0][TENT_W-1:0] in_tent,
-    input logic [LANES-1:0]             in_gate,
-    input logic                         in_read_start,
-    input logic                         in_sector_start,
-    input logic                         in_read_end,
-    input logic                         out_valid,
-    input logic                         out_ready,
-    input logic [LANES-1:0]             out_nrz,
-    input logic [LANES-1:0][ REL_W-1:0] out_rel,
-    input logic [LANES-1:0][TENT_W-1:0] out_tent,
-    input logic [LANES-1:0]             out_gate,
-    input logic                         out_read_start,
-    input logic                         out_sector_start,
-    input logic                         out_read_end,
-    input logic                         expand_start,
-    input logic                         table_busy,
-    input logic                         pend_valid,
-    input logic                         pend_ready,
-    input logic                         pend_read_end,
-    input logic                         s1_valid,
-    input logic                         s1_ready
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             in_valid,
+    input logic [LANES-1:0][    TENT_W-1:0] in_tent,
+    input logic [LANES-1:0]                 in_gate,
+    input logic                             in_read_start,
+    input logic                             in_sector_start,
+    input logic                             in_read_end,
+    input logic                             out_valid,
+    input logic                             out_ready,
+    input logic [LANES-1:0]                 out_nrz,
+    input logic [LANES-1:0][     REL_W-1:0] out_rel,
+    input logic [LANES-1:0][    TENT_W-1:0] out_tent,
+    input logic [LANES-1:0]                 out_gate,
+    input logic                             out_read_start,
+    input logic                             out_sector_start,
+    input logic                             out_read_end,
+    input logic                             expand_start,
+    input logic                             table_busy,
+    input logic                             pend_valid,
+    input logic                             pend_ready,
+    input logic                             pend_read_end,
+    input logic                             s1_valid,
+    input logic                             s1_ready,
+    input logic                             s2_valid,
+    input logic                             s2_ready,
+    input logic [      1:0][    DTAB_W-1:0] dtab,
+    // reliability stages
+    input logic                             r1_valid,
+    input logic                             r1_ready,
+    input logic                             r2_valid,
+    input logic                             r2_ready,
+    input logic [LANES-1:0]                 r2_nrz,
+    input logic [LANES-1:0]                 r2_case,
+    input logic [LANES-1:0][BOUNDARIES-1:0] r2_above,
+    input logic                             r3_valid,
+    input logic                             r3_ready,
+    input logic [LANES-1:0]                 r3_limited,
+    input logic [LANES-1:0][     REL_W-1:0] rel_unlimited
 );
 
-  localparam int unsigned END_LATENCY = 4;  // clocks from the read_end word in to out
+  localparam int unsigned END_LATENCY = 7;  // clocks from the read_end word in to out
   localparam int unsigned EXPAND_CYCLES = 11;  // three weight clocks and eight table clocks
-  localparam int unsigned DEPTH = 8;  // words in flight, at most four
+  localparam int unsigned DEPTH = 16;  // words in flight, at most seven
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned SIDE_W = LANES * TENT_W + LANES + 3;
   localparam int unsigned COUNT_W = 32;
@@ -112,6 +127,54 @@ module tcr_det_chk
     end
   end
 
+  // RELIABILITY REFERENCE
+  // The limit is checked lane by lane against the unlimited values of the last stage, so the
+  // prefix form in the design is compared with the plain recurrence.
+  logic [LANES-1:0][REL_W-1:0] unlimited_q;
+  logic [LANES-1:0]            limited_q;
+  logic [REL_W-1:0]            out_last_rel;
+  logic [LANES-1:0][REL_W-1:0] limit_expected;
+  logic                        rel_within;
+  logic                        hypothesis_match;
+
+  always_ff @(posedge clk) begin
+    unlimited_q <= rel_unlimited;
+    limited_q   <= r3_limited;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_last_rel <= '0;
+    end else if (out_valid) begin
+      out_last_rel <= out_rel[LANES-1];
+    end
+  end
+
+  always_comb begin
+    rel_within = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [REL_W-1:0] previous;
+      previous = lane == 0 ? out_last_rel : out_rel[lane-1];
+      limit_expected[lane] = unlimited_q[lane];
+      if (limited_q[lane] && previous < unlimited_q[lane]) begin
+        limit_expected[lane] = previous;
+      end
+      if (out_rel[lane] > unlimited_q[lane]) begin
+        rel_within = 1'b0;
+      end
+    end
+  end
+
+  // The comparator code rebuilt from the selected hypothesis must give the chain's decision.
+  always_comb begin
+    hypothesis_match = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (dtab[r2_case[lane]][r2_above[lane]] != r2_nrz[lane]) begin
+        hypothesis_match = 1'b0;
+      end
+    end
+  end
+
   // STREAM
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) in_flight < (PTR_W + 1)'(DEPTH))
@@ -146,9 +209,16 @@ module tcr_det_chk
   assert property (@(posedge clk) disable iff (!rst_n) s1_valid && s1_ready |-> !table_busy)
   else $error("ready word compared while the table expands");
 
+  a_rel_stage_after_expansion :
+  assert property (@(posedge clk) disable iff (!rst_n) r1_valid && r1_ready |-> !table_busy)
+  else $error("ready word takes its margins while the table expands");
+
+  // The reliability stages read the table fields three clocks after the mux chain, so this
+  // needs the next read's first word at least seven clocks after the last word of a read.
   a_expand_no_ready_word :
   assert property (@(posedge clk) disable iff (!rst_n) expand_start |->
-      !(pend_valid && pend_ready) && !(s1_valid && s1_ready))
+      !(pend_valid && pend_ready) && !(s1_valid && s1_ready) && !(s2_valid && s2_ready)
+      && !(r1_valid && r1_ready) && !(r2_valid && r2_ready) && !(r3_valid && r3_ready))
   else $error("table expansion started under a ready word");
 
   // A new start restarts the expansion and is checked on its own.
@@ -172,11 +242,25 @@ module tcr_det_chk
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |-> out_nrz == '0)
   else $error("decision of a word that is not ready");
 
-  // OUTPUT VALUES
-  a_rel :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_rel == '1)
-  else $error("reliability other than 15");
+  // RELIABILITY
+  a_rel_not_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |-> out_rel == '0)
+  else $error("reliability of a word that is not ready");
 
+  a_rel_within_unlimited :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_ready |-> rel_within)
+  else $error("reliability above the smallest bounding margin");
+
+  a_rel_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_ready |->
+      out_rel == limit_expected)
+  else $error("error-propagation limit misapplied");
+
+  a_rel_hypothesis :
+  assert property (@(posedge clk) disable iff (!rst_n) r2_valid && r2_ready |-> hypothesis_match)
+  else $error("reliability stages took another hypothesis than the mux chain");
+
+  // OUTPUT VALUES
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(
       {out_ready, out_nrz, out_rel, side_out}
@@ -209,5 +293,19 @@ bind tcr_det tcr_det_chk u_det_chk (
     .pend_ready      (pend_ready),
     .pend_read_end   (pend_read_end),
     .s1_valid        (s1_valid),
-    .s1_ready        (s1_ready)
+    .s1_ready        (s1_ready),
+    .s2_valid        (s2_valid),
+    .s2_ready        (s2_ready),
+    .dtab            (dtab),
+    .r1_valid        (u_rel.r1_valid),
+    .r1_ready        (u_rel.r1_ready),
+    .r2_valid        (u_rel.r2_valid),
+    .r2_ready        (u_rel.r2_ready),
+    .r2_nrz          (u_rel.r2_nrz),
+    .r2_case         (u_rel.r2_case),
+    .r2_above        (u_rel.r2_above),
+    .r3_valid        (u_rel.r3_valid),
+    .r3_ready        (u_rel.r3_ready),
+    .r3_limited      (u_rel.r3_limited),
+    .rel_unlimited   (u_rel.unlimited)
 );

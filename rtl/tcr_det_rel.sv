@@ -1,0 +1,315 @@
+// Max-Log reliability of the detector's decisions, in the stages after the mux chain.
+module tcr_det_rel
+  import tcr_pkg::*;
+#(
+    parameter int unsigned ENTRY_W = FILT_W + 1
+) (
+    input logic clk,
+    input logic rst_n,
+    // word leaving the mux chain
+    input logic word_valid,
+    input logic word_ready,
+    input logic word_read_start,
+    input logic word_sector_start,
+    input logic word_read_end,
+    input logic [LANES-1:0] word_gate,
+    input logic [LANES-1:0][TENT_W-1:0] word_tent,
+    input logic [LANES-1:0] decision,
+    input logic [$clog2(HYPS)-1:0] prior,  // decisions ahead of lane 0
+    input logic [LANES-1:0][FILTERS-1:0][FILT_W-1:0] filter,
+    input logic [LANES-1:0][HYPS/2-1:0] sensitive,
+    // sector fields, which change only while no ready word is in these stages
+    input logic [HYPS-1:0][BOUNDARIES-1:0][ENTRY_W-1:0] threshold,
+    input logic [1:0][DTAB_W-1:0] dtab,
+    input logic [BOUNDARIES-1:0][REL_SCALE_W-1:0] rel_scale,
+    input logic [REL_SHIFT_W-1:0] rel_shift,
+    tcr_det_if.source out
+);
+
+  localparam int unsigned SPAN = $clog2(HYPS);
+  localparam int unsigned MARGIN_W = ENTRY_W + 1;
+  localparam int unsigned MAGNITUDE_W = ENTRY_W;  // at most 2^(ENTRY_W-1)
+  localparam int unsigned FACTOR_W = MAGNITUDE_W - 1;
+  localparam int unsigned SCALED_W = FACTOR_W + REL_SCALE_W;
+  localparam int unsigned FINE_W = SCALED_W - DET_COEF_FRAC;  // product without its fraction
+  localparam int unsigned LEVELS = $clog2(LANES);
+  localparam logic [REL_W-1:0] REL_MAX = '1;
+
+  function automatic logic [REL_W-1:0] lesser(input logic [REL_W-1:0] a, input logic [REL_W-1:0] b);
+    return a < b ? a : b;
+  endfunction
+
+  // HYPOTHESIS
+  // Each lane's hypothesis is rebuilt from the registered decisions, as the mux chain formed it.
+  logic                                      r1_valid;
+  logic                                      r1_ready;
+  logic                                      r1_read_start;
+  logic                                      r1_sector_start;
+  logic                                      r1_read_end;
+  logic [LANES-1:0]                          r1_gate;
+  logic [LANES-1:0][ TENT_W-1:0]             r1_tent;
+  logic [LANES-1:0]                          r1_nrz;
+  logic [ SPAN-1:0]                          r1_prior;
+  logic [LANES-1:0][FILTERS-1:0][FILT_W-1:0] r1_filter;
+  logic [LANES-1:0][ HYPS/2-1:0]             r1_sensitive;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r1_valid        <= 1'b0;
+      r1_ready        <= 1'b0;
+      r1_read_start   <= 1'b0;
+      r1_sector_start <= 1'b0;
+      r1_read_end     <= 1'b0;
+      r1_gate         <= '0;
+    end else begin
+      r1_valid        <= word_valid;
+      r1_ready        <= word_ready;
+      r1_read_start   <= word_read_start;
+      r1_sector_start <= word_sector_start;
+      r1_read_end     <= word_read_end;
+      r1_gate         <= word_gate;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    r1_tent      <= word_tent;
+    r1_nrz       <= word_ready ? decision : '0;
+    r1_prior     <= prior;
+    r1_filter    <= filter;
+    r1_sensitive <= sensitive;
+  end
+
+  // BOUNDARY MARGINS
+  logic        [    SPAN-1:0]                                  hypothesis[LANES];
+  logic signed [MARGIN_W-1:0]                                  excess    [LANES] [BOUNDARIES];
+  logic signed [MARGIN_W-1:0]                                  shortfall [LANES] [BOUNDARIES];
+  logic        [   LANES-1:0][BOUNDARIES-1:0]                  above;
+  logic        [   LANES-1:0][BOUNDARIES-1:0][MAGNITUDE_W-1:0] magnitude;
+  logic        [   LANES-1:0]                                  limited;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int i = 1; i <= SPAN; i++) begin
+        if (lane >= i) begin
+          hypothesis[lane][i-1] = r1_nrz[lane-i];
+        end else begin
+          hypothesis[lane][i-1] = r1_prior[SPAN+lane-i];
+        end
+      end
+
+      for (int b = 0; b < BOUNDARIES; b++) begin
+        excess[lane][b] = MARGIN_W'($signed(r1_filter[lane][boundary_filter(b)])) -
+            MARGIN_W'($signed(threshold[hypothesis[lane]][b]));
+        shortfall[lane][b] = MARGIN_W'($signed(threshold[hypothesis[lane]][b])) -
+            MARGIN_W'($signed(r1_filter[lane][boundary_filter(b)]));
+        above[lane][b] = !excess[lane][b][MARGIN_W-1];
+        magnitude[lane][b] = above[lane][b] ? MAGNITUDE_W'(excess[lane][b])
+                                            : MAGNITUDE_W'(shortfall[lane][b]);
+      end
+
+      limited[lane] = r1_sensitive[lane][hypothesis[lane][SPAN-1:1]];
+    end
+  end
+
+  logic                                              r2_valid;
+  logic                                              r2_ready;
+  logic                                              r2_read_start;
+  logic                                              r2_sector_start;
+  logic                                              r2_read_end;
+  logic [LANES-1:0]                                  r2_gate;
+  logic [LANES-1:0][    TENT_W-1:0]                  r2_tent;
+  logic [LANES-1:0]                                  r2_nrz;
+  logic [LANES-1:0]                                  r2_case;
+  logic [LANES-1:0][BOUNDARIES-1:0]                  r2_above;
+  logic [LANES-1:0][BOUNDARIES-1:0][MAGNITUDE_W-1:0] r2_magnitude;
+  logic [LANES-1:0]                                  r2_limited;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r2_valid        <= 1'b0;
+      r2_ready        <= 1'b0;
+      r2_read_start   <= 1'b0;
+      r2_sector_start <= 1'b0;
+      r2_read_end     <= 1'b0;
+      r2_gate         <= '0;
+    end else begin
+      r2_valid        <= r1_valid;
+      r2_ready        <= r1_ready;
+      r2_read_start   <= r1_read_start;
+      r2_sector_start <= r1_sector_start;
+      r2_read_end     <= r1_read_end;
+      r2_gate         <= r1_gate;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    r2_tent      <= r1_tent;
+    r2_nrz       <= r1_nrz;
+    r2_above     <= above;
+    r2_magnitude <= magnitude;
+    r2_limited   <= limited;
+    for (int lane = 0; lane < LANES; lane++) begin
+      r2_case[lane] <= hypothesis[lane][0];
+    end
+  end
+
+  // SCALED MARGINS
+  // A magnitude with its top bit set is exactly 2^(ENTRY_W-1), the largest the fields allow.
+  // It takes a shift instead of the multiplier, so the multiplier stays FACTOR_W bits wide.
+  logic [  FINE_W-1:0]                            overflow_mask;
+  logic [   LANES-1:0][BOUNDARIES-1:0]            bounding;
+  logic [SCALED_W-1:0]                            product       [LANES][BOUNDARIES];
+  logic [  FINE_W-1:0]                            whole         [LANES][BOUNDARIES];
+  logic [  FINE_W-1:0]                            scaled        [LANES][BOUNDARIES];
+  logic [   LANES-1:0][BOUNDARIES-1:0][REL_W-1:0] measure;
+
+  // Saturation is found from a mask of the bits that reach 16 or more after the shift, beside
+  // the shifter rather than behind it.
+  assign overflow_mask = (FINE_W'('1) << REL_W) << rel_shift;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int b = 0; b < BOUNDARIES; b++) begin
+        bounding[lane][b] = dtab[r2_case[lane]][r2_above[lane]]
+            != dtab[r2_case[lane]][r2_above[lane]^BOUNDARIES'(1<<b)];
+
+        if (r2_magnitude[lane][b][FACTOR_W]) begin
+          product[lane][b] = {rel_scale[b], FACTOR_W'(0)};
+        end else begin
+          product[lane][b] = SCALED_W'(r2_magnitude[lane][b][FACTOR_W-1:0]) *
+              SCALED_W'(rel_scale[b]);
+        end
+        whole[lane][b]  = FINE_W'(product[lane][b] >> DET_COEF_FRAC);
+        scaled[lane][b] = whole[lane][b] >> rel_shift;
+        if ((whole[lane][b] & overflow_mask) != '0) begin
+          measure[lane][b] = REL_MAX;
+        end else begin
+          measure[lane][b] = scaled[lane][b][REL_W-1:0];
+        end
+      end
+    end
+  end
+
+  logic                                        r3_valid;
+  logic                                        r3_ready;
+  logic                                        r3_read_start;
+  logic                                        r3_sector_start;
+  logic                                        r3_read_end;
+  logic [LANES-1:0]                            r3_gate;
+  logic [LANES-1:0][    TENT_W-1:0]            r3_tent;
+  logic [LANES-1:0]                            r3_nrz;
+  logic [LANES-1:0][BOUNDARIES-1:0]            r3_bounding;
+  logic [LANES-1:0][BOUNDARIES-1:0][REL_W-1:0] r3_measure;
+  logic [LANES-1:0]                            r3_limited;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r3_valid        <= 1'b0;
+      r3_ready        <= 1'b0;
+      r3_read_start   <= 1'b0;
+      r3_sector_start <= 1'b0;
+      r3_read_end     <= 1'b0;
+      r3_gate         <= '0;
+    end else begin
+      r3_valid        <= r2_valid;
+      r3_ready        <= r2_ready;
+      r3_read_start   <= r2_read_start;
+      r3_sector_start <= r2_sector_start;
+      r3_read_end     <= r2_read_end;
+      r3_gate         <= r2_gate;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    r3_tent     <= r2_tent;
+    r3_nrz      <= r2_nrz;
+    r3_bounding <= bounding;
+    r3_measure  <= measure;
+    r3_limited  <= r2_limited;
+  end
+
+  // SMALLEST BOUNDING MARGIN
+  logic [LANES-1:0][BOUNDARIES-1:0][REL_W-1:0] masked;
+  logic [LANES-1:0][     REL_W-1:0]            unlimited;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int b = 0; b < BOUNDARIES; b++) begin
+        masked[lane][b] = r3_bounding[lane][b] ? r3_measure[lane][b] : REL_MAX;
+      end
+      unlimited[lane] = lesser(
+        lesser(
+          lesser(masked[lane][0], masked[lane][1]), lesser(masked[lane][2], masked[lane][3])
+        ),
+        masked[lane][4]
+      );
+    end
+  end
+
+  // ERROR-PROPAGATION LIMIT
+  // A segmented prefix minimum: run_min is the smallest unlimited value back to the nearest lane
+  // that is not limited, and run_open says the run reaches past lane 0 into the previous word.
+  // Only the last lane's result loops back, through one compare.
+  logic [REL_W-1:0]            run_min  [LEVELS+1][LANES];
+  logic                        run_open [LEVELS+1][LANES];
+  logic [REL_W-1:0]            last_rel;
+  logic [LANES-1:0][REL_W-1:0] rel;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      run_min[0][lane]  = unlimited[lane];
+      run_open[0][lane] = r3_limited[lane];
+    end
+
+    for (int level = 0; level < LEVELS; level++) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (lane >= (1 << level) && run_open[level][lane]) begin
+          run_min[level+1][lane]  = lesser(run_min[level][lane], run_min[level][lane-(1<<level)]);
+          run_open[level+1][lane] = run_open[level][lane-(1<<level)];
+        end else begin
+          run_min[level+1][lane]  = run_min[level][lane];
+          run_open[level+1][lane] = run_open[level][lane];
+        end
+      end
+    end
+
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (run_open[LEVELS][lane]) begin
+        rel[lane] = lesser(run_min[LEVELS][lane], last_rel);
+      end else begin
+        rel[lane] = run_min[LEVELS][lane];
+      end
+    end
+  end
+
+  // OUTPUT
+  // Words that are not ready carry reliability 0, which also limits the next word's lane 0.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_rel         <= '0;
+      out.valid        <= 1'b0;
+      out.ready        <= 1'b0;
+      out.read_start   <= 1'b0;
+      out.sector_start <= 1'b0;
+      out.read_end     <= 1'b0;
+      out.gate         <= '0;
+    end else begin
+      if (r3_valid) begin
+        last_rel <= r3_ready ? rel[LANES-1] : '0;
+      end
+      out.valid        <= r3_valid;
+      out.ready        <= r3_ready;
+      out.read_start   <= r3_read_start;
+      out.sector_start <= r3_sector_start;
+      out.read_end     <= r3_read_end;
+      out.gate         <= r3_gate;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    out.nrz  <= r3_nrz;
+    out.tent <= r3_tent;
+    out.rel  <= r3_ready ? rel : '0;
+  end
+
+endmodule
