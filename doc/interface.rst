@@ -824,13 +824,14 @@ a read-only register with no other action is ignored without error.
 
 Counters (WC) are 32 bits and saturate at 0xFFFFFFFF. Reads do not change
 them, and a write of any value clears a counter. Counters of delivered sectors, failed sectors, corrected
-symbols and erasures are updated in the cycle after a sector's ``tlast`` beat is
-accepted; sync timeouts, overruns and aborts in the cycle after their event
-pulse. Where a clearing write completes in the same cycle as an update, the
+symbols and erasures take the new value at the clock edge that ends the cycle
+in which a sector's ``tlast`` beat is accepted, and sync timeouts, overruns and
+aborts at the edge that ends their event pulse, so a read in the next cycle
+returns it. Where a clearing write completes in the cycle of an update, the
 counter ends at the update's amount, so no event is lost.
 
-``EVT_STICKY`` bits are set in the cycle after the event pulse. A W1C write that
-meets a new event in the same cycle leaves the bit set.
+``EVT_STICKY`` bits are set at the edge that ends the event pulse. A W1C write
+that completes in the cycle of a new event leaves the bit set.
 
 Zone table access
 ~~~~~~~~~~~~~~~~~

@@ -1,0 +1,196 @@
+Top-level test plan
+===================
+
+The top-level testbench drives tcr_top at its ports only and checks what comes
+out against the written user data and against the bit-exact twin of the
+reference model, called over DPI. Nothing expected is taken from the design.
+The same sources run in the simulator and in Verilator.
+
+Testbench
+---------
+
+Cycles are counted from 0, reset cycles included. In cycle n the bench drives
+ADC word n of the rendered track, and at the falling edge it samples every
+port and steps the twin once with the values of the cycle: reset, ADC word,
+``read_gate``, ``zone_sel``, the APB write completing in the cycle with its
+``pslverr``, whether a ``tlast`` beat is accepted and whether
+``evt_sync_found`` is high.
+
+A read is placed on the track as follows. The test picks the rise cycle r and
+the start phase φ_0, writes φ_0 into the zone, and renders the track so that
+read bit 0 falls a few bits into the first preamble. Read bit k of a zone with
+equalizer delay d then carries track bit b_0 + k − d, where d is the delay
+stated in the zone case file. The bench computes the last-tap cycle c(k) of
+every sector's last data bit from r, φ_0 and ω in exact integer arithmetic, and
+places gate falls and zone changes from it.
+
+Reads use SNR 100 dB, density 2.0, zero rate offset and the d20 zone unless a
+test says otherwise. Zone 0 holds the d20 case and zone 1 the d24 case, both at
+ω of the d20 case.
+
+Checks
+------
+
+The scoreboard takes the twin's oldest prediction for every sector that is
+output and removes it at the ``tlast`` beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - First beat
+     - Presented exactly in the twin's first-beat cycle, or in the cycle after
+       the previous ``tlast`` acceptance if that comes later. A prediction
+       whose cycle passes with ``m_axis_tvalid`` low fails at once.
+   * - Latency from the ADC port
+     - The twin's first-beat cycle equals c(k_last) + 1,344 computed by the
+       bench from the read geometry, and the twin's D equals the track
+       position of the data field.
+   * - Data
+     - Every byte equals the twin's byte. Where the test expects clean data
+       and the twin predicts a pass, it also equals the written byte, so a
+       miscorrection that the twin shares is still caught.
+   * - Status
+     - ``sts_fail``, ``sts_corrected``, ``sts_erasures``, ``sts_seq`` and
+       ``sts_overrun_before`` equal the twin's on every beat.
+   * - Events
+     - Pulse counts since reset equal the twin's. The twin counts an event
+       when it frames the bits, so a difference may last 64 cycles before it
+       fails. At the end of a test the counts must be equal. A zone error
+       must pulse exactly in the cycle after its snapshot request.
+   * - End of test
+     - No prediction is left, the counters and ``EVT_STICKY`` over APB equal
+       the bench's counts, ``STATUS`` reads idle with ``init_done``, and
+       ``SYNC_POS`` holds D of the last sector when it was delivered. The
+       counters are then cleared and read back as 0.
+   * - Watchdog
+     - Every test has a cycle budget, and every wait has a limit. A hang
+       stops the run with the step that was waiting.
+
+The checker bound to tcr_top asserts the port rules in every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Assertion
+     - Rule
+   * - a_quiet_in_reset
+     - ``pready``, ``m_axis_tvalid`` and every event are low in each reset
+       cycle, the first one included.
+   * - a_payload_stable
+     - A beat that is not accepted keeps ``m_axis_tvalid``, data, ``tlast``
+       and status in the next cycle.
+   * - a_tlast_position
+     - ``tlast`` is high on beat 511 of every packet and on no other beat.
+   * - a_status_held
+     - Status is the same on every beat of a sector.
+   * - a_payload_known, a_known_out_of_reset
+     - No unknown value on the handshake, events, or a presented beat.
+   * - a_single_cycle
+     - Every event is a one-cycle pulse.
+   * - a_overrun_with_mark
+     - ``evt_overrun`` comes only with ``evt_sync_found``.
+   * - a_slverr_with_ready, a_ready_in_access
+     - ``pslverr`` only with ``pready``, and ``pready`` only in an access
+       phase.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - single_sector
+     - One sector delivered clean at L with one mark and one sector end.
+   * - back_to_back
+     - Four sectors under one gate with 64-bit gaps and a 70% random
+       ``m_axis_tready``. Consecutive sequence numbers and exact first beats.
+   * - zone_switch_b2b
+     - Sectors in zones d20, d24, d20 at one rate, with ``zone_sel`` changed
+       in each gap before the request. The read is made at 100 dB and again
+       at 26 dB, where the raw errors differ between the zones, so the twin
+       comparison shows which zone each sector used.
+   * - mark_window_end
+     - The smallest ``SYNC_WINDOW`` that finds the mark is bisected, each
+       trial checked against the twin. It must place qualification on read
+       bit 175 (first ready word 16, run of 48). With that window the sector
+       is delivered clean, and with one bit less the read times out.
+   * - timeout_gate_held
+     - A mark with 3 bit errors and the gate held through the next sector:
+       one timeout, no mark, nothing delivered. A clean read follows.
+   * - overrun
+     - Ready held low until the fourth of five back-to-back marks: two
+       overruns, sequence numbers n, n + 1, n + 4, ``sts_overrun_before`` on
+       the third delivered sector only, data intact.
+   * - gate_fall_sweep
+     - One sector per read, the gate falling 1,500 cycles before c(k_last),
+       1 before, at it, and 1, 2 and 30 cycles after. The first three abort
+       with nothing output, the others are delivered at L. A clean read
+       follows.
+   * - reset_mid_output
+     - Reset in the cycle of beat 0, 300 and 511, with an APB read of ``ID``
+       and a ``read_gate`` rise in the first cycle after reset. The read
+       completes after the zone table clear and the rise gives one zone
+       error. The zones are written again and a clean read follows.
+   * - apb_commit_b2b
+     - Six back-to-back sectors alternating between two zones that differ in
+       ``eq_dc``, at 26 dB so that each version gives its own data. Around
+       every boundary a stream of shadow writes runs, and a commit of both
+       zones lands at a different offset from the snapshot request (from
+       −4 to +4 cycles over the seeds). Every sector must match the twin.
+   * - invalid_zone
+     - A zone error at a read start, at a back-to-back start through
+       ``zone_sel``, and at a back-to-back start through ``ZONE_VALID``
+       cleared during the sector. The next read is clean.
+   * - latency
+     - Three reads of three sectors with random phases, rise cycles and gaps
+       of 64 to 200 bits. Every first beat is c(k_last) + L.
+   * - corrupt_symbol
+     - One corrupted symbol in a data symbol, a check symbol and a pad symbol
+       of three sectors, then a clean sector. Each corrupted sector is either
+       corrected (``sts_fail`` 0, at least one symbol corrected, written data)
+       or flagged (``sts_fail`` 1), as the twin predicts.
+   * - registers
+     - Reset value of every register and of both zone windows, read-write
+       fields under random strobes, writes to read-only registers ignored,
+       ``pslverr`` for undefined and unaligned addresses and the active window, strobes in
+       the shadow window, a commit to the zone in use held pending with
+       ``pslverr`` on its shadow, a counter cleared in its update cycle and a
+       sticky bit cleared in its event cycle, the timeout and abort counters.
+   * - random
+     - Two or three reads of one to three sectors with random phases, gaps,
+       zones, zone switches, ready patterns, corrupted symbols, corrupted
+       marks, invalid zones at a back-to-back start and gate falls inside a
+       sector.
+
+A counter is updated at the end of the cycle in which its ``tlast`` beat is
+accepted or its event pulses, so its new value is read from the next cycle
+on. A clearing write completing in that same cycle leaves the update, and so
+does a W1C write of ``EVT_STICKY`` completing in the pulse cycle.
+
+Running
+-------
+
+``scripts/run_test.sh TEST [SEED]`` builds once under build/ and runs one test
+in the simulator; ``-v`` runs it in Verilator and ``-r`` starts the design
+from a random state. The exit status is the verdict and the log is
+build/sim/TEST.SEED.log. dv/tests.list holds the regression, one test and
+seed a line. Each test runs in a few seconds in the simulator, and the list in
+about a minute. The Verilator build takes under a minute on eight cores.
+
+Limits
+------
+
+- ``pslverr`` on the shadow of a pending zone is checked only where the
+  outcome is certain (registers). Elsewhere the twin is given the
+  ``pslverr`` seen and follows it.
+- The cover points of the checker are counted only where the simulator
+  reports them.
+- Timing loop, erasures and soft output are not built, so there are no tests
+  for rate offset, erasure capacity or reliability.

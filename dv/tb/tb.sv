@@ -1,0 +1,828 @@
+module tb;
+  import tcr_tb_pkg::*;
+
+  localparam longint NEVER = 64'sh3fff_ffff_ffff_ffff;
+  localparam int MAX_ERRORS = 20;
+  localparam int APB_WAIT_LIMIT = 2000;
+  localparam int SEQ_MASK = 'hFFFF;
+
+  // PORTS
+  logic        clk = 1'b1;
+  logic        rst_n;
+  logic [47:0] adc_data;
+  logic        read_gate;
+  logic [ 3:0] zone_sel;
+  logic [63:0] m_axis_tdata;
+  logic        m_axis_tvalid;
+  logic        m_axis_tready;
+  logic        m_axis_tlast;
+  logic        sts_fail;
+  logic [ 7:0] sts_corrected;
+  logic [ 7:0] sts_erasures;
+  logic [15:0] sts_seq;
+  logic        sts_overrun_before;
+  logic        evt_sync_found;
+  logic        evt_sync_timeout;
+  logic        evt_sector_end;
+  logic        evt_abort;
+  logic        evt_overrun;
+  logic        evt_zone_error;
+  logic [13:0] paddr;
+  logic        psel;
+  logic        penable;
+  logic        pwrite;
+  logic [31:0] pwdata;
+  logic [ 3:0] pstrb;
+  logic [ 2:0] pprot;
+  logic [31:0] prdata;
+  logic        pready;
+  logic        pslverr;
+
+  always #5 clk = ~clk;
+
+  tcr_top u_dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .adc_data          (adc_data),
+      .read_gate         (read_gate),
+      .zone_sel          (zone_sel),
+      .m_axis_tdata      (m_axis_tdata),
+      .m_axis_tvalid     (m_axis_tvalid),
+      .m_axis_tready     (m_axis_tready),
+      .m_axis_tlast      (m_axis_tlast),
+      .sts_fail          (sts_fail),
+      .sts_corrected     (sts_corrected),
+      .sts_erasures      (sts_erasures),
+      .sts_seq           (sts_seq),
+      .sts_overrun_before(sts_overrun_before),
+      .evt_sync_found    (evt_sync_found),
+      .evt_sync_timeout  (evt_sync_timeout),
+      .evt_sector_end    (evt_sector_end),
+      .evt_abort         (evt_abort),
+      .evt_overrun       (evt_overrun),
+      .evt_zone_error    (evt_zone_error),
+      .paddr             (paddr),
+      .psel              (psel),
+      .penable           (penable),
+      .pwrite            (pwrite),
+      .pwdata            (pwdata),
+      .pstrb             (pstrb),
+      .pprot             (pprot),
+      .prdata            (prdata),
+      .pready            (pready),
+      .pslverr           (pslverr)
+  );
+
+  // RUN CONTROL
+  string test_name = "single_sector";
+  string case_dir = "dv/tests/cases";
+  int seed = 1;
+  longint max_cycles = 200_000;
+  int event_slack = 64;
+  string step = "start";
+  int errors;
+  tcr_rng rng;
+  tcr_rng bus_rng;
+  tcr_rng ready_rng;
+
+  // The cycle being sampled at the falling edge, and the cycle just started
+  // after a rising edge. Test code runs right after rising edges.
+  longint cycle;
+  event cycle_done;
+
+  function automatic void fail(string message);
+    errors++;
+    $error("cycle %0d: %s", cycle, message);
+    if (errors >= MAX_ERRORS) $fatal(1, "%0d errors, test %s stopped", errors, test_name);
+  endfunction
+
+  // INPUT SCHEDULE
+  // Tests change these only for cycles after the current one, so the rising
+  // edge process reads them without a race.
+  typedef struct {
+    longint at;
+    int zone;
+  } zone_change_t;
+
+  localparam int READY_ALWAYS = 0;
+  localparam int READY_RANDOM = 1;
+  localparam int READY_BURST = 2;
+
+  longint reset_from = 0;
+  longint reset_until = 4;
+  longint gate_rise_at = NEVER;
+  longint gate_fall_at = NEVER;
+  zone_change_t zone_plan[$];
+  int zone_now;
+  int ready_mode = READY_ALWAYS;
+  int ready_percent = 100;
+  bit ready_burst_on = 1'b1;
+  longint stall_from = NEVER;
+  longint stall_until = NEVER;
+
+  function automatic bit ready_value(longint at);
+    if (at >= stall_from && at < stall_until) return 1'b0;
+    case (ready_mode)
+      READY_RANDOM: return ready_rng.chance(ready_percent);
+      READY_BURST: begin
+        if (ready_rng.chance(ready_burst_on ? 2 : 4)) ready_burst_on = !ready_burst_on;
+        return ready_burst_on;
+      end
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  task automatic drive_inputs();
+    while (zone_plan.size() != 0 && zone_plan[0].at <= cycle) zone_now = zone_plan.pop_front().zone;
+    rst_n <= !(cycle >= reset_from && cycle < reset_until);
+    adc_data <= 48'(tcr_chan_adc_word(cycle));
+    read_gate <= cycle >= gate_rise_at && cycle < gate_fall_at;
+    zone_sel <= 4'(zone_now);
+    m_axis_tready <= ready_value(cycle);
+  endtask
+
+  // Cycle 0 is driven at time 0, every later cycle right after its rising edge.
+  always begin
+    drive_inputs();
+    @(posedge clk);
+  end
+
+  // SCOREBOARD STATE
+  typedef struct {
+    int sector;  // track sector
+    bit clean;  // bytes must equal the written data
+    longint last_tap;  // c(k_last) from the read geometry
+    longint first_bit;  // D
+  } expect_t;
+
+  typedef struct {
+    int seq;
+    int sector;
+    bit fail;
+    int corrected;
+    bit overrun_before;
+    longint first_cycle;
+    longint first_bit;
+  } delivered_t;
+
+  expect_t expect_by_seq[int];
+  delivered_t delivered[$];
+
+  bit in_packet;
+  bit packet_predicted;
+  bit packet_registered;
+  expect_t packet_expect;
+  int beat;
+  int packet_mismatches;
+  bit packet_status_bad;
+  longint last_tlast_cycle = -NEVER;
+  longint late_reported_for = -1;
+  int exp_seq;
+  bit exp_fail;
+  int exp_corrected;
+  int exp_erasures;
+  bit exp_overrun_before;
+  longint exp_first_bit;
+  longint packet_first_cycle;
+
+  // Event counts since the last reset, as the twin keeps them, and since
+  // cycle 0. The twin counts an event when it frames the bits, which is
+  // earlier than the pulse, so counts may differ for event_slack cycles.
+  int dut_events[EVENTS];
+  int all_events[EVENTS];
+  longint last_event_at[EVENTS];
+  int twin_events[EVENTS];
+  longint diverged_since[EVENTS];
+  longint longest_divergence;
+  bit divergence_reported[EVENTS];
+  longint cnt_delivered;
+  longint cnt_failed;
+  longint cnt_corrected;
+  longint cnt_erasures;
+  longint cnt_timeout;
+  longint cnt_overrun;
+  longint cnt_abort;
+  bit [EVENTS-1:0] sticky_expected;
+  longint apb_done_cycle;
+  bit was_active;
+  int beats_at_reset;  // beats accepted in the open packet when reset came
+
+  // OUTPUT CHECKS
+  // Written data is expected only of a sector that passes. A failed sector
+  // keeps failed interleaves as received but may carry a miscorrection in
+  // the others, which only the twin predicts.
+  function automatic bit written_expected();
+    return packet_registered && packet_expect.clean && !exp_fail;
+  endfunction
+
+  function automatic void receiver_reset();
+    in_packet = 1'b0;
+    beat = 0;
+    last_tlast_cycle = -NEVER;
+    late_reported_for = -1;
+    cnt_delivered = 0;
+    cnt_failed = 0;
+    cnt_corrected = 0;
+    cnt_erasures = 0;
+    cnt_timeout = 0;
+    cnt_overrun = 0;
+    cnt_abort = 0;
+    sticky_expected = '0;
+    for (int kind = 0; kind < EVENTS; kind++) dut_events[kind] = 0;
+  endfunction
+
+  function automatic longint expected_first_cycle();
+    longint earliest = tcr_twin_first_beat_cycle();
+    return last_tlast_cycle < earliest ? earliest : last_tlast_cycle + 1;
+  endfunction
+
+  function automatic void start_packet();
+    in_packet = 1'b1;
+    beat = 0;
+    packet_mismatches = 0;
+    packet_status_bad = 1'b0;
+    packet_first_cycle = cycle;
+    packet_registered = 1'b0;
+    if (tcr_twin_pending() == 0) begin
+      packet_predicted = 1'b0;
+      fail($sformatf("sector seq %0d output with no predicted sector", sts_seq));
+      return;
+    end
+    packet_predicted = 1'b1;
+    if (cycle != expected_first_cycle())
+      fail($sformatf("first beat of seq %0d in cycle %0d, expected %0d (twin %0d, previous tlast %s)",
+                     sts_seq, cycle, expected_first_cycle(), tcr_twin_first_beat_cycle(),
+                     last_tlast_cycle < 0 ? "none" : $sformatf("%0d", last_tlast_cycle)));
+    exp_seq = tcr_twin_seq();
+    exp_fail = tcr_twin_fail() != 0;
+    exp_corrected = tcr_twin_corrected();
+    exp_erasures = tcr_twin_erasures();
+    exp_overrun_before = tcr_twin_overrun_before() != 0;
+    exp_first_bit = tcr_twin_first_bit();
+    if (expect_by_seq.exists(exp_seq)) begin
+      longint from_geometry;
+      packet_registered = 1'b1;
+      packet_expect = expect_by_seq[exp_seq];
+      from_geometry = packet_expect.last_tap + LATENCY;
+      if (last_tlast_cycle >= from_geometry) from_geometry = last_tlast_cycle + 1;
+      if (tcr_twin_first_beat_cycle() != from_geometry)
+        fail($sformatf("seq %0d: twin first beat %0d, read geometry gives %0d (c(k_last) %0d)",
+                       exp_seq, tcr_twin_first_beat_cycle(), from_geometry, packet_expect.last_tap));
+      if (exp_first_bit != packet_expect.first_bit)
+        fail($sformatf("seq %0d: twin D %0d, track gives %0d", exp_seq, exp_first_bit,
+                       packet_expect.first_bit));
+    end
+  endfunction
+
+  function automatic void check_status();
+    if (packet_status_bad) return;
+    if (sts_seq !== 16'(exp_seq) || sts_fail !== exp_fail || sts_corrected !== 8'(exp_corrected) ||
+        sts_erasures !== 8'(exp_erasures) || sts_overrun_before !== exp_overrun_before) begin
+      packet_status_bad = 1'b1;
+      fail($sformatf("beat %0d status seq %0d fail %0d corrected %0d erasures %0d overrun_before %0d, twin %0d %0d %0d %0d %0d",
+                     beat, sts_seq, sts_fail, sts_corrected, sts_erasures, sts_overrun_before,
+                     exp_seq, exp_fail, exp_corrected, exp_erasures, exp_overrun_before));
+    end
+  endfunction
+
+  function automatic void accept_beat();
+    if (packet_predicted) begin
+      check_status();
+      for (int i = 0; i < 8; i++) begin
+        int index = 8 * beat + i;
+        int got = int'(m_axis_tdata[8*i+:8]);
+        int twin_value = tcr_twin_byte(index);
+        bit bad = got != twin_value;
+        int written = written_expected() ? tcr_chan_user_byte(packet_expect.sector, index) : 0;
+        if (written_expected()) bad |= got != written;
+        if (bad) begin
+          packet_mismatches++;
+          if (packet_mismatches <= 4)
+            fail($sformatf("seq %0d byte %0d is %02x, twin %02x%s", exp_seq, index, got, twin_value,
+                           written_expected() ? $sformatf(", written %02x", written) : ""));
+        end
+      end
+    end
+    if (m_axis_tlast !== (beat == SECTOR_BEATS - 1))
+      fail($sformatf("tlast %0d on beat %0d", m_axis_tlast, beat));
+    if (m_axis_tlast === 1'b1 || beat == SECTOR_BEATS - 1) end_packet();
+    else beat++;
+  endfunction
+
+  function automatic void end_packet();
+    delivered_t entry;
+    entry.seq = int'(sts_seq);
+    entry.fail = sts_fail;
+    entry.corrected = int'(sts_corrected);
+    entry.overrun_before = sts_overrun_before;
+    entry.first_cycle = packet_first_cycle;
+    entry.first_bit = packet_predicted ? exp_first_bit : -1;
+    entry.sector = packet_registered ? packet_expect.sector : -1;
+    delivered.push_back(entry);
+    $display("cycle %0d: seq %0d delivered, first beat %0d, fail %0d, corrected %0d, erasures %0d, overrun_before %0d, %s",
+             cycle, entry.seq, entry.first_cycle, entry.fail, entry.corrected, sts_erasures, entry.overrun_before,
+             !packet_predicted ? "not predicted" : written_expected() ?
+             "checked against the twin and the written data" : "checked against the twin");
+    if (packet_mismatches > 4) fail($sformatf("seq %0d: %0d bytes differ", exp_seq, packet_mismatches));
+    if (packet_predicted) tcr_twin_pop();
+    cnt_delivered++;
+    cnt_failed += longint'(sts_fail);
+    cnt_corrected += longint'(sts_corrected);
+    cnt_erasures += longint'(sts_erasures);
+    last_tlast_cycle = cycle;
+    in_packet = 1'b0;
+    beat = 0;
+  endfunction
+
+  function automatic void score_output();
+    if (!in_packet) begin
+      if (m_axis_tvalid === 1'b1) start_packet();
+      else if (tcr_twin_pending() != 0 && cycle >= expected_first_cycle() &&
+               late_reported_for != tcr_twin_first_beat_cycle()) begin
+        late_reported_for = tcr_twin_first_beat_cycle();
+        fail($sformatf("first beat of seq %0d due in cycle %0d, tvalid low", tcr_twin_seq(),
+                       expected_first_cycle()));
+      end
+    end
+    if (in_packet && m_axis_tvalid === 1'b1 && m_axis_tready === 1'b1) accept_beat();
+  endfunction
+
+  function automatic void count_events();
+    logic [EVENTS-1:0] pulses;
+    pulses = {evt_zone_error, evt_overrun, evt_abort, evt_sector_end, evt_sync_timeout, evt_sync_found};
+    for (int kind = 0; kind < EVENTS; kind++) begin
+      if (pulses[kind] === 1'b1) begin
+        dut_events[kind]++;
+        all_events[kind]++;
+        last_event_at[kind] = cycle;
+        sticky_expected[kind] = 1'b1;
+      end
+    end
+    cnt_timeout += longint'(pulses[EV_SYNC_TIMEOUT] === 1'b1);
+    cnt_overrun += longint'(pulses[EV_OVERRUN] === 1'b1);
+    cnt_abort += longint'(pulses[EV_ABORT] === 1'b1);
+  endfunction
+
+  function automatic void compare_events();
+    for (int kind = 0; kind < EVENTS; kind++) begin
+      twin_events[kind] = tcr_twin_event_count(kind);
+      if (twin_events[kind] == dut_events[kind]) begin
+        if (diverged_since[kind] >= 0 && cycle - diverged_since[kind] > longest_divergence)
+          longest_divergence = cycle - diverged_since[kind];
+        diverged_since[kind] = -1;
+      end else begin
+        if (diverged_since[kind] < 0) diverged_since[kind] = cycle;
+        if (cycle - diverged_since[kind] >= longint'(event_slack) && !divergence_reported[kind]) begin
+          divergence_reported[kind] = 1'b1;
+          fail($sformatf("%s events: %0d seen, twin %0d since cycle %0d", event_name(kind),
+                         dut_events[kind], twin_events[kind], diverged_since[kind]));
+        end
+      end
+    end
+  endfunction
+
+  // CYCLE MONITOR
+  // Samples the ports at the falling edge, when every input of the cycle has
+  // been driven and every output has settled, and steps the twin once.
+  function automatic void sample_cycle();
+    bit active = rst_n === 1'b1;
+    bit tlast_accepted = active && m_axis_tvalid === 1'b1 && m_axis_tready === 1'b1 && m_axis_tlast === 1'b1;
+    bit apb_done = psel === 1'b1 && penable === 1'b1 && pready === 1'b1;
+    bit apb_write = apb_done && pwrite === 1'b1;
+    if (active) begin
+      score_output();
+      count_events();
+    end
+    if (apb_done) apb_done_cycle = cycle;
+    tcr_twin_cycle(int'(active), longint'(adc_data), int'(read_gate === 1'b1), int'(zone_sel),
+                   int'(apb_write), int'(paddr), pwdata, int'(pstrb), int'(pslverr === 1'b1),
+                   int'(tlast_accepted), int'(evt_sync_found === 1'b1));
+    if (!active && was_active) beats_at_reset = in_packet ? beat : 0;
+    if (!active) receiver_reset();
+    was_active = active;
+    compare_events();
+    if (cycle >= max_cycles)
+      $fatal(1, "watchdog: test %s still at step '%s' after %0d cycles", test_name, step, cycle);
+  endfunction
+
+  always @(negedge clk) begin
+    sample_cycle();
+    cycle++;
+    ->cycle_done;
+  end
+
+  // TEST ENVIRONMENT
+  // Timed helpers and tests live in a class so that each one is a single
+  // function in the simulator rather than being inlined at every call.
+  class test_env;
+
+    // CYCLE HELPERS
+    task automatic tick(int count = 1);
+      repeat (count) @(posedge clk);
+    endtask
+
+    task automatic wait_until_cycle(longint at);
+      while (cycle < at) @(posedge clk);
+    endtask
+
+    task automatic wait_event_count(int kind, int count, longint limit, string what);
+      longint give_up = cycle + limit;
+      while (all_events[kind] < count) begin
+        if (cycle >= give_up)
+          $fatal(1, "watchdog: %s, %0d %s events after %0d cycles, waiting for %0d", what,
+                 all_events[kind], event_name(kind), limit, count);
+        @(posedge clk);
+      end
+    endtask
+
+    // APB MASTER
+    // Called right after a rising edge; the setup phase is the cycle just
+    // started, and the task returns at the start of the cycle after completion,
+    // so back-to-back calls leave no idle cycle.
+    task automatic apb_access(input bit write, input logic [13:0] address, input logic [31:0] data,
+                              input logic [3:0] strobe, output logic [31:0] read_data,
+                              output bit error);
+      longint started = cycle;
+      psel <= 1'b1;
+      penable <= 1'b0;
+      pwrite <= write;
+      paddr <= address;
+      pwdata <= write ? data : 32'(bus_rng.next());
+      pstrb <= write ? strobe : 4'h0;
+      pprot <= 3'(bus_rng.next());
+      @(posedge clk);
+      penable <= 1'b1;
+      do begin
+        @(cycle_done);
+        if (cycle - started > longint'(APB_WAIT_LIMIT))
+          $fatal(1, "watchdog: APB %s of 0x%03x not complete after %0d cycles (step '%s')",
+                 write ? "write" : "read", address, APB_WAIT_LIMIT, step);
+      end while (pready !== 1'b1);
+      read_data = prdata;
+      error = pslverr === 1'b1;
+      @(posedge clk);
+      psel <= 1'b0;
+      penable <= 1'b0;
+    endtask
+
+    task automatic reg_write(logic [13:0] address, logic [31:0] data, logic [3:0] strobe = 4'hF,
+                             bit expect_error = 1'b0);
+      logic [31:0] ignored;
+      bit error;
+      apb_access(1'b1, address, data, strobe, ignored, error);
+      if (error != expect_error)
+        fail($sformatf("write of 0x%08x to 0x%03x: pslverr %0d, expected %0d", data, address, error,
+                       expect_error));
+    endtask
+
+    task automatic reg_read(logic [13:0] address, output logic [31:0] data, input bit expect_error = 1'b0);
+      bit error;
+      apb_access(1'b0, address, 32'h0, 4'h0, data, error);
+      if (error != expect_error)
+        fail($sformatf("read of 0x%03x: pslverr %0d, expected %0d", address, error, expect_error));
+    endtask
+
+    task automatic reg_check(logic [13:0] address, logic [31:0] expected, string what);
+      logic [31:0] data;
+      reg_read(address, data);
+      if (data !== expected) fail($sformatf("%s (0x%03x) reads 0x%08x, expected 0x%08x", what, address, data, expected));
+    endtask
+
+    // ZONE TABLE
+    zone_image_t case_d20;
+    zone_image_t case_d24;
+    int delay_d20;
+    int delay_d24;
+    zone_image_t shadow_image[16];
+    logic [15:0] zone_valid_bits;
+    int zone_delay[16];  // equalizer delay of the case each zone holds
+
+    // The case file states the equalizer delay in its comments: decision k
+    // is the level of the bit interpolated as bit k - delay.
+    task automatic load_case(string name, output zone_image_t image, output int delay);
+      zone_word_t words[4];
+      string path = {case_dir, "/zone_", name, ".hex"};
+      string line;
+      int file;
+      $readmemh(path, words);
+      for (int w = 0; w < 4; w++)
+        if ($isunknown(words[w])) $fatal(1, "zone case %s: word %0d missing", path, w);
+      image = {words[3], words[2], words[1], words[0]};
+      delay = 0;
+      file = $fopen(path, "r");
+      while ($fgets(line, file) > 0)
+        if ($sscanf(line, "// Equalizer delay %d bits", delay) == 1) break;
+      $fclose(file);
+    endtask
+
+    function automatic longint zone_omega(zone_image_t image);
+      return longint'(image[FLD_OMEGA+:FLD_OMEGA_W]);
+    endfunction
+
+    function automatic zone_image_t with_phase(zone_image_t image, longint phase);
+      image[FLD_START_PHASE+:FLD_START_PHASE_W] = phase[23:0];
+      return image;
+    endfunction
+
+    task automatic write_zone_dword(int zone, int index, zone_image_t image, bit expect_error = 1'b0);
+      reg_write(zone_addr(REG_ZONE_SHADOW, zone, index / 8, index % 8), image[32*index+:32], 4'hF,
+                expect_error);
+      if (!expect_error) shadow_image[zone][32*index+:32] = image[32*index+:32];
+    endtask
+
+    task automatic wait_commit_clear(int zone);
+      logic [31:0] pending;
+      longint give_up = cycle + 400;
+      do begin
+        reg_read(REG_ZONE_COMMIT, pending);
+        if (cycle > give_up) $fatal(1, "watchdog: commit of zone %0d still pending (step '%s')", zone, step);
+      end while (pending[zone]);
+    endtask
+
+    // Writes only the dwords that differ, commits and waits for the copy.
+    task automatic set_zone(int zone, zone_image_t image);
+      bit changed = 1'b0;
+      for (int index = 0; index < 32; index++) begin
+        if (shadow_image[zone][32*index+:32] !== image[32*index+:32]) begin
+          write_zone_dword(zone, index, image);
+          changed = 1'b1;
+        end
+      end
+      if (changed) begin
+        reg_write(REG_ZONE_COMMIT, 32'(1) << zone);
+        wait_commit_clear(zone);
+      end
+    endtask
+
+    task automatic set_zone_valid(logic [15:0] bits);
+      reg_write(REG_ZONE_VALID, {16'h0, bits});
+      zone_valid_bits = bits;
+    endtask
+
+    // Table state after a reset: the clear leaves every word zero.
+    function automatic void forget_zones();
+      for (int zone = 0; zone < 16; zone++) shadow_image[zone] = '0;
+      zone_valid_bits = '0;
+    endfunction
+
+    task automatic wait_init_done();
+      logic [31:0] status;
+      longint give_up = cycle + 400;
+      do begin
+        reg_read(REG_STATUS, status);
+        if (cycle > give_up) $fatal(1, "watchdog: STATUS.init_done not set (step '%s')", step);
+      end while (!status[0]);
+    endtask
+
+    // Zones 0 and 1 hold the d20 and d24 cases at the read phase of the test.
+    longint omega_q;
+    longint phase_q;
+
+    task automatic setup_zones();
+      set_zone(0, with_phase(case_d20, phase_q));
+      set_zone(1, with_phase(case_d24, phase_q));
+      set_zone_valid(16'h0003);
+    endtask
+
+    // READS
+    typedef struct {
+      longint rise;
+      longint first_track_bit;  // track bit of read bit 0
+      longint phase;  // Q0.24
+      longint omega;  // Q2.24
+      int zone;
+    } read_t;
+
+    read_t current_read;
+    int laid[$];
+
+    function automatic longint last_tap_cycle(read_t geometry, longint read_bit);
+      longint position = geometry.phase + read_bit * geometry.omega;
+      return geometry.rise + START_DELAY + (((position >>> 24) + 4) >>> 3);
+    endfunction
+
+    // Read bit of a track bit, as the detector decides it.
+    function automatic longint read_bit(read_t geometry, longint track_bit, int zone);
+      return track_bit - geometry.first_track_bit + longint'(zone_delay[zone]);
+    endfunction
+
+    function automatic longint data_end_cycle(read_t geometry, int sector, int zone = -1);
+      if (zone < 0) zone = geometry.zone;
+      return last_tap_cycle(geometry, read_bit(geometry, tcr_chan_sector_bit(sector, 3), zone));
+    endfunction
+
+    // Appends sectors with gaps drawn between gap_low and gap_high bits; laid
+    // holds their ids.
+    task automatic lay_sectors(int count, int gap_low = 64, int gap_high = 64, int preamble = 512);
+      laid.delete();
+      void'(tcr_chan_add_gap(400));
+      for (int i = 0; i < count; i++) begin
+        laid.push_back(tcr_chan_add_sector(preamble, rng.data_seed()));
+        void'(tcr_chan_add_gap(i == count - 1 ? 3000 : rng.range(gap_low, gap_high)));
+      end
+    endtask
+
+    function automatic longint draw_phase();
+      return longint'(rng.next() >> 40);
+    endfunction
+
+    // Starts a read whose bit 0 falls lead bits into the preamble of sector
+    // first. The zone's start phase is set to the read phase first. The rise
+    // waits for the block to be idle after the previous gate fall.
+    task automatic begin_read(int first, int zone, longint phase, int lead = -1);
+      real first_bit_sample;
+      longint rise;
+      if (lead < 0) lead = rng.range(4, 24);
+      if (zone < 16 && zone_valid_bits[zone] && shadow_image[zone][FLD_START_PHASE+:FLD_START_PHASE_W] != phase[23:0])
+        set_zone(zone, with_phase(shadow_image[zone], phase));
+      rise = cycle + 3;
+      if (gate_fall_at != NEVER && rise < gate_fall_at + FLUSH + 2) rise = gate_fall_at + FLUSH + 2;
+      zone_plan.push_back('{cycle + 1, zone});
+      current_read.rise = rise;
+      current_read.first_track_bit = tcr_chan_sector_bit(first, 0) + longint'(lead);
+      current_read.phase = phase;
+      current_read.omega = omega_q;
+      current_read.zone = zone < 16 ? zone : 0;
+      first_bit_sample = 8.0 * real'(rise + START_DELAY) + real'(phase) / real'(FRAC_ONE) -
+          real'(current_read.first_track_bit) * real'(omega_q) / real'(FRAC_ONE);
+      tcr_chan_render(first_bit_sample);
+      gate_rise_at = rise;
+      gate_fall_at = NEVER;
+      $display("cycle %0d: read rises in cycle %0d, zone %0d, phase 0x%06x, bit 0 on track bit %0d", cycle, rise,
+               zone, phase, current_read.first_track_bit);
+    endtask
+
+    // Sequence number of the next mark, from the twin's count since reset.
+    function automatic int seq_now();
+      return tcr_twin_event_count(EV_SYNC_FOUND) & SEQ_MASK;
+    endfunction
+
+    // Registers what the delivered sector of the given sequence number must
+    // hold.
+    function automatic void expect_sector(int sector, int seq, bit clean = 1'b1, int zone = -1);
+      expect_t entry;
+      if (zone < 0) zone = current_read.zone;
+      entry.sector = sector;
+      entry.clean = clean;
+        entry.last_tap = data_end_cycle(current_read, sector, zone);
+      entry.first_bit = read_bit(current_read, tcr_chan_sector_bit(sector, 2), zone);
+      expect_by_seq[seq & SEQ_MASK] = entry;
+    endfunction
+
+    task automatic schedule_fall(longint at);
+      if (at <= cycle) at = cycle + 1;
+      gate_fall_at = at;
+    endtask
+
+    task automatic wait_idle();
+      wait_until_cycle(gate_fall_at + FLUSH + 2);
+    endtask
+
+    // Gate falls the given number of cycles after the last-tap cycle of the
+    // sector's last data bit; the read must then be idle before returning.
+    task automatic end_read_after(int sector, int delay = 16);
+      schedule_fall(data_end_cycle(current_read, sector) + longint'(delay));
+      wait_idle();
+    endtask
+
+    task automatic zone_select_at(longint at, int zone);
+      zone_plan.push_back('{at, zone});
+    endtask
+
+    // Lets every sector in flight come out: past the last gate fall by L and
+    // until no prediction is left and no packet is open.
+    task automatic drain();
+      longint give_up;
+      step = "drain";
+      if (gate_fall_at != NEVER) wait_until_cycle(gate_fall_at + LATENCY + 64);
+      give_up = cycle + 4 * LATENCY;
+      while (in_packet || tcr_twin_pending() != 0) begin
+        if (cycle > give_up) begin
+          fail($sformatf("%0d predicted sectors never completed", tcr_twin_pending() + int'(in_packet)));
+          return;
+        end
+        @(posedge clk);
+      end
+      tick(16);
+    endtask
+
+    // END OF TEST CHECKS
+    task automatic check_counters();
+      reg_check(REG_CNT_DELIVERED, 32'(cnt_delivered), "CNT_DELIVERED");
+      reg_check(REG_CNT_FAILED, 32'(cnt_failed), "CNT_FAILED");
+      reg_check(REG_CNT_CORRECTED, 32'(cnt_corrected), "CNT_CORRECTED");
+      reg_check(REG_CNT_ERASURES, 32'(cnt_erasures), "CNT_ERASURES");
+      reg_check(REG_CNT_TIMEOUT, 32'(cnt_timeout), "CNT_TIMEOUT");
+      reg_check(REG_CNT_OVERRUN, 32'(cnt_overrun), "CNT_OVERRUN");
+      reg_check(REG_CNT_ABORT, 32'(cnt_abort), "CNT_ABORT");
+      reg_check(REG_EVT_STICKY, 32'(sticky_expected), "EVT_STICKY");
+    endtask
+
+    task automatic clear_counters();
+      logic [13:0] counters[7] = '{REG_CNT_DELIVERED, REG_CNT_FAILED, REG_CNT_CORRECTED, REG_CNT_ERASURES,
+                                    REG_CNT_TIMEOUT, REG_CNT_OVERRUN, REG_CNT_ABORT};
+      foreach (counters[i]) reg_write(counters[i], 32'(bus_rng.next()));
+      reg_write(REG_EVT_STICKY, 32'h3F);
+      cnt_delivered = 0;
+      cnt_failed = 0;
+      cnt_corrected = 0;
+      cnt_erasures = 0;
+      cnt_timeout = 0;
+      cnt_overrun = 0;
+      cnt_abort = 0;
+      sticky_expected = '0;
+    endtask
+
+    task automatic final_checks();
+      drain();
+      step = "final checks";
+      for (int kind = 0; kind < EVENTS; kind++)
+        if (dut_events[kind] != tcr_twin_event_count(kind))
+          fail($sformatf("%s events: %0d seen, twin %0d", event_name(kind), dut_events[kind],
+                         tcr_twin_event_count(kind)));
+      if (tcr_twin_cycle_count() != cycle)
+        fail($sformatf("twin stepped %0d cycles, bench %0d", tcr_twin_cycle_count(), cycle));
+      if (tcr_twin_pending() != 0) fail($sformatf("%0d predicted sectors left", tcr_twin_pending()));
+      $display("events since reset: %0d marks, %0d timeouts, %0d sector ends, %0d aborts, %0d overruns, %0d zone errors",
+               dut_events[0], dut_events[1], dut_events[2], dut_events[3], dut_events[4], dut_events[5]);
+      check_counters();
+      reg_check(REG_STATUS, 32'h1, "STATUS after the last read");
+      if (delivered.size() != 0 && delivered[$].first_bit >= 0 && delivered[$].seq == ((seq_now() - 1) & SEQ_MASK))
+        reg_check(REG_SYNC_POS, 32'(delivered[$].first_bit), "SYNC_POS");
+      clear_counters();
+      check_counters();
+    endtask
+
+    // BRING-UP
+    task automatic configure();
+      longint value;
+      void'($value$plusargs("TEST=%s", test_name));
+      void'($value$plusargs("SEED=%d", seed));
+      void'($value$plusargs("CASES=%s", case_dir));
+      void'($value$plusargs("EVENT_SLACK=%d", event_slack));
+      max_cycles = test_budget(test_name);
+      if ($value$plusargs("MAX_CYCLES=%d", value)) max_cycles = value;
+      rng = new(longint'(seed));
+      bus_rng = new(longint'(seed) + 101);
+      ready_rng = new(longint'(seed) + 202);
+      for (int kind = 0; kind < EVENTS; kind++) diverged_since[kind] = -1;
+    endtask
+
+    // Reset is low in cycles 0 to 3. The channel gets the d20 rate and
+    // density at high SNR unless a test changes it.
+    task automatic start_bench();
+      tcr_chan_reset(seed);
+      tcr_twin_reset();
+      tcr_chan_set_channel(100.0, 2.0, 1.0, 0.0);
+      load_case("d20", case_d20, delay_d20);
+      load_case("d24", case_d24, delay_d24);
+      for (int zone = 0; zone < 16; zone++) zone_delay[zone] = delay_d20;
+      zone_delay[1] = delay_d24;
+      omega_q = zone_omega(case_d20);
+      if (zone_omega(case_d24) != omega_q)
+        $fatal(1, "zone cases d20 and d24 have different omega (0x%07x, 0x%07x)", omega_q,
+               zone_omega(case_d24));
+      tcr_chan_set_rate(real'(omega_q) / real'(FRAC_ONE), 0.0);
+      phase_q = draw_phase();
+      psel = 1'b0;
+      penable = 1'b0;
+      pwrite = 1'b0;
+      paddr = '0;
+      pwdata = '0;
+      pstrb = '0;
+      pprot = '0;
+      forget_zones();
+      wait_until_cycle(reset_until);
+    endtask
+
+    task automatic bring_up();
+      step = "bring-up";
+      wait_init_done();
+      setup_zones();
+    endtask
+
+    task automatic run();
+      configure();
+      $display("TEST %s SEED %0d", test_name, seed);
+      start_bench();
+      run_test();
+      final_checks();
+      if (errors != 0) $fatal(1, "TEST %s SEED %0d FAILED, %0d errors", test_name, seed, errors);
+      $display("TEST %s SEED %0d PASSED: %0d cycles, %0d sectors delivered, events lag the twin by up to %0d cycles",
+               test_name, seed, cycle, delivered.size(), longest_divergence);
+      $finish;
+    endtask
+
+    // TESTS
+`include "tcr_tb_tests.svh"
+
+  endclass
+
+  test_env env;
+
+  initial begin : main
+    env = new();
+    env.run();
+  end
+
+endmodule

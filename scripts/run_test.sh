@@ -1,0 +1,92 @@
+#!/usr/bin/env bash
+set -euo pipefail
+cd "$(dirname "$0")/.."
+
+usage() {
+  echo "usage: scripts/run_test.sh [-v] [-r] TEST [SEED]" >&2
+  echo "  -v  run in Verilator instead of the simulator" >&2
+  echo "  -r  start the design from a random state" >&2
+  exit 2
+}
+
+use_verilator=0
+random_start=0
+while getopts "vr" option; do
+  case $option in
+    v) use_verilator=1 ;;
+    r) random_start=1 ;;
+    *) usage ;;
+  esac
+done
+shift $((OPTIND - 1))
+[ $# -ge 1 ] || usage
+test=$1
+seed=${2:-1}
+build=${BUILD:-build}
+out=$build/sim
+mkdir -p "$out"
+
+# SIM and SIM_OPTS come from the Makefile, or from the tool include when the
+# script runs alone.
+tools_var() {
+  make -s --no-print-directory -f tools/tools.mk BUILD="$build" --eval "print: ; @echo $1" print
+}
+
+rtl_f=${RTL_F:-rtl/tcr_sim.f}
+model_c=$(ls dv/model/*.c | grep -v -e '_selftest\.c$' -e '_check\.c$')
+suffix=""
+[ $use_verilator = 1 ] && suffix=.verilator
+log=$out/$test.$seed$suffix.log
+
+if [ $use_verilator = 1 ]; then
+  # BUILD ONCE
+  # The model is compiled as C into an archive because Verilator builds
+  # its inputs as C++.
+  # The lock lets runs started together wait for one build.
+  binary=$out/verilator/Vtb
+  sources="rtl dv/tb dv/checkers dv/model dv/tb.f"
+  exec 9>"$out/verilator.lock"
+  flock 9
+  if [ ! -x "$binary" ] || [ -n "$(find $sources -newer "$binary" -print -quit)" ]; then
+    if ! (
+      set -e
+      rm -rf "$out/model" "$binary"
+      mkdir -p "$out/model"
+      for file in $model_c; do
+        ${CC:-gcc} -O2 -c "$file" -o "$out/model/$(basename "$file" .c).o"
+      done
+      ar rcs "$out/model/libtcr_model.a" "$out"/model/*.o
+      verilator --binary --timing --assert -Wno-fatal ${VERILATOR_FLAGS:-} --top-module tb \
+        -f "$rtl_f" -f dv/tb.f "$PWD/$out/model/libtcr_model.a" -LDFLAGS -lm \
+        -Mdir "$out/verilator" -j "$(nproc)"
+    ) >"$out/verilator-build.log" 2>&1; then
+      echo "FAIL $test seed $seed: Verilator build, see $out/verilator-build.log"
+      exit 1
+    fi
+  fi
+  flock -u 9
+  plusargs="+verilator+error+limit+20"
+  [ $random_start = 1 ] && plusargs="$plusargs +verilator+rand+reset+2 +verilator+seed+$seed"
+  run=("$binary" +TEST="$test" +SEED="$seed" $plusargs)
+else
+  sim=${SIM:-$(tools_var '$(SIM)')}
+  sim_opts=${SIM_OPTS:-$(tools_var '$(SIM_OPTS)')}
+  random_opts=""
+  [ $random_start = 1 ] && random_opts=$(tools_var "\$(call SIM_RAND,$seed)")
+  run=($sim $sim_opts -f "$rtl_f" -f dv/tb.f $model_c --top tb $random_opts +TEST="$test" +SEED="$seed")
+fi
+
+# RUN
+# The twin reports its own inconsistencies on standard error, which fail
+# the test as well.
+start=$(date +%s)
+status=0
+"${run[@]}" >"$log" 2>&1 || status=$?
+if grep -q "^tcr_twin: " "$log"; then status=1; fi
+if ! grep -q "^TEST $test SEED $seed PASSED" "$log"; then status=1; fi
+if [ $status = 0 ]; then
+  echo "PASS $test seed $seed ($(($(date +%s) - start)) s)"
+else
+  echo "FAIL $test seed $seed ($(($(date +%s) - start)) s), see $log"
+fi
+exit $status
