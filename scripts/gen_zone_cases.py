@@ -26,6 +26,8 @@ EQ_TAPS = 10
 Y_PER_ADC = 4  # interpolator output LSBs per ADC LSB
 FRACTION_BITS = 24
 COEF_ONE = 128  # Q3.7
+REL_STEPS = 4  # reliability steps per noise standard deviation
+REL_SHIFT = 5
 BOUNDARY_FILTER = [0, 0, 1, 1, 2]
 ZONE_WORD_BITS = 256
 ZONE_WORDS = 4
@@ -311,6 +313,17 @@ def quantize_detector(chosen, thresholds, whiten):
     return q, thr
 
 
+def reliability_scales(q, cov):
+    """Per-boundary scale giving REL_STEPS reliability steps per noise standard
+    deviation of the boundary's filter output, with shift REL_SHIFT."""
+    scales = []
+    for b in range(5):
+        coef = q[BOUNDARY_FILTER[b]] / COEF_ONE
+        sigma = float(np.sqrt(coef @ cov @ coef))
+        scales.append(int(np.clip(np.round(REL_STEPS * (1 << REL_SHIFT) / sigma), 1, 255)))
+    return scales
+
+
 def decision_tables(q, thr, whiten):
     """Decision table per case by the class of the nearest point of each cell,
     with the margins of the quantized detector in noise standard deviations."""
@@ -463,6 +476,9 @@ def pack(zone, fields):
         put(fields["F_RESP"](i), fields["W_RESP"], TARGET[i])
     for c in range(2):
         put(fields["F_DTAB"](c), fields["W_DTAB"], zone["dtab"][c])
+    for b in range(5):
+        put(fields["F_REL_SCALE"](b), fields["W_REL_SCALE"], zone["rel_scale"][b])
+    put(fields["F_REL_SHIFT"], fields["W_REL_SHIFT"], REL_SHIFT)
     mask = (1 << ZONE_WORD_BITS) - 1
     return [f"{(value >> (ZONE_WORD_BITS * w)) & mask:064x}" for w in range(ZONE_WORDS)]
 
@@ -504,8 +520,10 @@ def main():
     det_thr = [(-thr).tolist(), thr.tolist()]
     dtab, margin = decision_tables(q, thr, whiten)
 
+    rel_scale = reliability_scales(q, cov)
+
     zone = {"omega": omega_q, "eq_tap": codes, "eq_gain": gain, "det_q": q, "det_thr": det_thr,
-            "dtab": dtab, "delay": delay}
+            "dtab": dtab, "delay": delay, "rel_scale": rel_scale}
 
     # fixed-point check
     results = []
