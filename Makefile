@@ -54,10 +54,13 @@ mutants:
 
 # GENERATED FILES
 rs-vectors:
-	$(PYTHON) scripts/gen_rs_vectors.py
+	$(PYTHON) -m venv $(BUILD)/venv
+	$(BUILD)/venv/bin/pip install -q galois==0.4.11
+	$(BUILD)/venv/bin/python scripts/gen_rs_vectors.py
 
 zone-cases:
-	$(PYTHON) scripts/gen_zone_cases.py
+	$(PYTHON) scripts/gen_zone_cases.py --name d20 --density 2.0 --omega 1.005
+	$(PYTHON) scripts/gen_zone_cases.py --name d24 --density 2.4 --omega 1.005
 
 interp-table:
 	$(PYTHON) scripts/gen_interp_table.py
