@@ -10,7 +10,7 @@ RTL_F := rtl/tcr.f
 SIM_F := rtl/tcr_sim.f
 MODEL_C := $(filter-out %_selftest.c %_check.c,$(wildcard dv/model/*.c))
 
-.PHONY: all lint test elab synth mutants model-test unit-test top-test rs-vectors zone-cases interp-table clean
+.PHONY: all lint test elab synth mutants model-test unit-test top-test ber rs-vectors zone-cases interp-table clean
 
 all: lint test elab
 
@@ -41,6 +41,12 @@ model-test:
 	$(BUILD)/model/twin_selftest
 	$(CC) $(CFLAGS) -Idv/model -Isw -o $(BUILD)/model/rs_check dv/model/tcr_rs_check.c $(MODEL_C) -lm
 	$(BUILD)/model/rs_check dv/tests/cases/rs_vectors.txt
+
+# Detector BER of the bit-exact chain against the floating-point receiver
+ber:
+	mkdir -p $(BUILD)/model
+	$(CC) $(CFLAGS) -DTCR_BER_MAIN -Idv/model -Isw -o $(BUILD)/model/ber $(MODEL_C) -lm
+	$(BUILD)/model/ber dv/tests/cases/zone_d20.hex
 
 unit-test:
 	BUILD=$(BUILD) scripts/run_unit.sh

@@ -26,8 +26,8 @@ EQ_TAPS = 10
 Y_PER_ADC = 4  # interpolator output LSBs per ADC LSB
 FRACTION_BITS = 24
 COEF_ONE = 128  # Q3.7
-REL_STEPS = 4  # reliability steps per noise standard deviation
-REL_SHIFT = 5
+REL_STEPS = 10  # reliability steps per noise standard deviation
+REL_SHIFT = 7
 BOUNDARY_FILTER = [0, 0, 1, 1, 2]
 ZONE_WORD_BITS = 256
 ZONE_WORDS = 4
@@ -313,6 +313,21 @@ def quantize_detector(chosen, thresholds, whiten):
     return q, thr
 
 
+def real_detector(chosen, thresholds, whiten):
+    """Filters with their largest coefficient at 1.0 and case-1 thresholds in
+    LSBs, before quantization, for the floating-point receiver."""
+    filters = np.zeros((3, 3))
+    real_thr = np.zeros(5)
+    for m in range(3):
+        coef = whiten.T @ chosen[m]
+        scale = coef[np.argmax(np.abs(coef))]
+        filters[m] = coef / scale
+        for b in range(5):
+            if BOUNDARY_FILTER[b] == m:
+                real_thr[b] = thresholds[b] / scale
+    return filters, real_thr
+
+
 def reliability_scales(q, cov):
     """Per-boundary scale giving REL_STEPS reliability steps per noise standard
     deviation of the boundary's filter output, with shift REL_SHIFT."""
@@ -547,6 +562,10 @@ def main():
     for snr, errors, checked, _ in results:
         label = "no noise" if snr >= NOISE_OFF_DB else f"{snr:g} dB"
         lines.append(f"//   {label}: {errors} bit errors")
+    real_filters, real_thr = real_detector(chosen, thresholds, whiten)
+    lines.append("// Real equalizer taps: " + " ".join(f"{t:.9g}" for t in taps))
+    lines.append("// Real detector filters: " + " ".join(f"{c:.9g}" for c in real_filters.flatten()))
+    lines.append("// Real detector thresholds: " + " ".join(f"{t:.9g}" for t in real_thr))
     lines += pack(zone, fields)
     path = os.path.join(args.output_dir, f"zone_{args.name}.hex")
     with open(path, "w") as out:

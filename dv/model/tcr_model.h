@@ -81,6 +81,14 @@ int tcr_twin_fail(void);
 int tcr_twin_corrected(void);
 int tcr_twin_erasures(void);
 int tcr_twin_seq(void);
+/* Erasure list of the oldest sector per interleave (0 to 3): its length and
+   its entries as indices j (0 to 859) in ascending order, -1 out of range. */
+int tcr_twin_erasure_count(int interleave);
+int tcr_twin_erasure_index(int interleave, int entry);
+int tcr_twin_interleave_fail(int interleave); /* 1 if the interleave failed */
+/* ERASE_CFG of the oldest sector, as it stood when the sector's evt_sync_found
+   was high (a write completing in that cycle is not seen). */
+int tcr_twin_erase_cfg(void);
 int tcr_twin_overrun_before(void);
 long long tcr_twin_first_bit(void); /* D, bit index of the read */
 

@@ -20,6 +20,11 @@ void tcr_rs_encode(const int *data, int *check);
 /* syndrome[i - 1] = r(alpha^i), i = 1 to 40. */
 void tcr_rs_syndromes(const int *word, int *syndrome);
 
+/* Error-and-erasure decoding in place, with erasure[0 .. count - 1] holding
+   symbol indices j. Returns the number of symbols changed, or -1 when the
+   word fails, in which case it is left as received. */
+int tcr_rs_decode(int *word, const int *erasure, int count);
+
 #ifdef __cplusplus
 }
 #endif

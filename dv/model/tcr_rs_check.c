@@ -2,6 +2,7 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "tcr_gf.h"
 #include "tcr_rs.h"
 
 #define LINE_LENGTH 16384
@@ -42,6 +43,67 @@ static int all_zero(const int *values, int count)
     return 1;
 }
 
+/* DIRECTED DECODER CASES */
+static unsigned long long random_state = 0x5253444543ull;
+
+static int random_below(int limit)
+{
+    random_state = random_state * 6364136223846793005ull + 1442695040888963407ull;
+    return (int)((random_state >> 33) % (unsigned long long)limit);
+}
+
+static int try_pattern(const int *codeword, int errors, int erasures, int duplicate)
+{
+    static int word[TCR_RS_N];
+    static int used[TCR_RS_N];
+    int list[TCR_RS_PARITY + 1];
+    int count = 0;
+
+    memcpy(word, codeword, sizeof word);
+    memset(used, 0, sizeof used);
+    for (int e = 0; e < errors + erasures; e++) {
+        int j;
+        do
+            j = random_below(TCR_RS_N);
+        while (used[j]);
+        used[j] = 1;
+        if (e < errors)
+            word[j] ^= 1 + random_below(TCR_GF_ORDER);
+        else {
+            word[j] = random_below(TCR_GF_SIZE);
+            list[count++] = j;
+        }
+    }
+    if (duplicate && count > 0)
+        list[count++] = list[0];
+
+    int changed = 0;
+    for (int j = 0; j < TCR_RS_N; j++)
+        changed += word[j] != codeword[j];
+    int result = tcr_rs_decode(word, list, count);
+    if (duplicate)
+        return result == -1;
+    if (2 * errors + erasures > TCR_RS_PARITY)
+        return 1;
+    return result == changed && !memcmp(word, codeword, TCR_RS_N * sizeof *word);
+}
+
+static void directed(const int *codeword)
+{
+    /* (errors, erasures): the edge of reach, 40 erasures alone and none at all */
+    static const int pattern[][2] = {{20, 0}, {0, 40}, {1, 38}, {10, 20}, {19, 2}, {0, 0}, {5, 29}};
+    int cases = 0;
+
+    for (unsigned p = 0; p < sizeof pattern / sizeof pattern[0]; p++) {
+        for (int trial = 0; trial < 20; trial++, cases++)
+            check(try_pattern(codeword, pattern[p][0], pattern[p][1], 0), 0,
+                  "directed pattern within reach");
+    }
+    for (int trial = 0; trial < 10; trial++, cases++)
+        check(try_pattern(codeword, 2, 5, 1), 0, "erasure list with an index twice fails");
+    printf("tcr_rs_check: %d directed decodings\n", cases);
+}
+
 int main(int argc, char **argv)
 {
     const char *path = argc > 1 ? argv[1] : "dv/tests/cases/rs_vectors.txt";
@@ -56,6 +118,9 @@ int main(int argc, char **argv)
     static int received[TCR_RS_N];
     static int decoded[TCR_RS_N];
     static int erased[TCR_RS_N];
+    static int erasure_list[TCR_RS_N];
+    static int ours[TCR_RS_N];
+    int erasure_count = 0;
     int check_symbols[TCR_RS_PARITY];
     int syndrome[TCR_RS_PARITY];
     int expected[TCR_RS_PARITY + 1];
@@ -93,13 +158,16 @@ int main(int argc, char **argv)
         } else if (!strcmp(line, "received")) {
             check(parse(&cursor, received, TCR_RS_N, 16) == TCR_RS_N, number, "received length");
             memset(erased, 0, sizeof erased);
+            erasure_count = 0;
 
         } else if (!strcmp(line, "erasures")) {
             int count;
             int position;
             parse(&cursor, &count, 1, 10);
-            for (int i = 0; i < count && parse(&cursor, &position, 1, 10) == 1; i++)
+            for (int i = 0; i < count && parse(&cursor, &position, 1, 10) == 1; i++) {
                 erased[position] = 1;
+                erasure_list[erasure_count++] = position;
+            }
 
         } else if (!strcmp(line, "syndromes")) {
             check(parse(&cursor, expected, TCR_RS_PARITY, 16) == TCR_RS_PARITY, number,
@@ -130,6 +198,17 @@ int main(int argc, char **argv)
             if (2 * errors + erasures <= TCR_RS_PARITY)
                 check(corrected == errors && !memcmp(decoded, codeword, sizeof decoded), number,
                       "decoding within reach");
+
+            /* the model's decoder against galois */
+            memcpy(ours, received, sizeof ours);
+            int result = tcr_rs_decode(ours, erasure_list, erasure_count);
+            int changed_all = 0;
+            for (int j = 0; j < TCR_RS_N; j++)
+                changed_all += received[j] != decoded[j];
+            check((result < 0) == (corrected < 0), number, "model decoder fails where galois fails");
+            check(!memcmp(ours, decoded, sizeof ours), number, "model decoding equals galois");
+            if (corrected >= 0)
+                check(result == changed_all, number, "model count of changed symbols");
             words++;
 
         } else {
@@ -139,6 +218,7 @@ int main(int argc, char **argv)
     fclose(file);
 
     check(codewords > 0 && words > 0, number, "vectors present");
+    directed(codeword);
     printf("tcr_rs_check: %d codewords, %d received words\n", codewords, words);
     printf("tcr_rs_check: %d passed, %d failed\n", passed, failed);
     return failed != 0;

@@ -15,13 +15,14 @@ typedef struct {
     int frame_state;
     int slot_state;
     int holds_slot;
-    int fail;
     int overrun_before;
+    int erase_cfg_sampled;
+    uint32_t erase_cfg;
     int previous;            /* sector delivered before this one, -1 if none */
     int64_t first_bit;
     int64_t last_tap_cycle;
     int64_t tlast_cycle;     /* -1 until accepted */
-    unsigned char *data;
+    twin_result_t *result;
 } twin_sector_t;
 
 /* TWIN STATE */
@@ -90,8 +91,8 @@ static void try_deliver(int index)
     twin_sector_t *s = sector(index);
 
     if (s->slot_state == SLOT_DROPPED) {
-        free(s->data);
-        s->data = NULL;
+        free(s->result);
+        s->result = NULL;
         return;
     }
     if (s->frame_state != SECTOR_FRAMED || s->slot_state != SLOT_TAKEN)
@@ -115,10 +116,22 @@ static void release_slot(int index)
     }
 }
 
+static void sample_erase_cfg(twin_sector_t *s)
+{
+    if (s->erase_cfg_sampled)
+        return;
+    s->erase_cfg = twin.regs.erase_cfg;
+    s->erase_cfg_sampled = 1;
+}
+
+/* ERASE_CFG is taken for a sector in the cycle of its evt_sync_found, before
+   an APB write that completes in that cycle. */
 static void mark_seen(void)
 {
     int index = twin.seen++;
     twin_sector_t *s = sector(index);
+
+    sample_erase_cfg(s);
 
     if (twin.slots_busy == 2) {
         s->slot_state = SLOT_DROPPED;
@@ -183,10 +196,14 @@ void twin_on_sector_end(twin_read_t *read, int64_t last_bit)
 {
     twin_sector_t *s = sector(twin.read_sector);
 
-    s->data = malloc(TWIN_USER_BYTES);
-    if (!s->data)
+    s->result = malloc(sizeof *s->result);
+    if (!s->result)
         abort();
-    s->fail = twin_decode_field(read->sync.field, read->sync.mark_level, s->data);
+    if (!s->erase_cfg_sampled)
+        twin_on_internal_error("sector framed before its evt_sync_found");
+    sample_erase_cfg(s);
+    twin_decode_field(read->sync.field, read->sync.field_reliability, read->sync.mark_level,
+                      s->erase_cfg, s->result);
     s->last_tap_cycle = twin_last_tap_cycle(read, last_bit);
     s->frame_state = SECTOR_FRAMED;
     twin.events[EVT_SECTOR_END]++;
@@ -259,7 +276,7 @@ static void back_to_back_request(int zone)
 static void clear_sectors(void)
 {
     for (int i = 0; i < twin.sector_count; i++)
-        free(twin.sectors[i].data);
+        free(twin.sectors[i].result);
     twin.sector_count = 0;
     twin.marks = 0;
     twin.seen = 0;
@@ -371,8 +388,8 @@ void tcr_twin_pop(void)
     twin_sector_t *s = head();
     if (!s)
         return;
-    free(s->data);
-    s->data = NULL;
+    free(s->result);
+    s->result = NULL;
     twin.queue_head++;
 }
 
@@ -394,25 +411,64 @@ long long tcr_twin_first_beat_cycle(void)
 int tcr_twin_byte(int i)
 {
     twin_sector_t *s = head();
-    if (!s || !s->data || i < 0 || i >= TWIN_USER_BYTES)
+    if (!s || !s->result || i < 0 || i >= TWIN_USER_BYTES)
         return -1;
-    return s->data[i];
+    return s->result->bytes[i];
 }
 
 int tcr_twin_fail(void)
 {
     twin_sector_t *s = head();
-    return s ? s->fail : 0;
+    return s && s->result ? s->result->fail : 0;
 }
 
 int tcr_twin_corrected(void)
 {
-    return 0;
+    twin_sector_t *s = head();
+    return s && s->result ? s->result->corrected : 0;
 }
 
 int tcr_twin_erasures(void)
 {
-    return 0;
+    twin_sector_t *s = head();
+    return s && s->result ? s->result->erasures : 0;
+}
+
+int tcr_twin_erasure_count(int interleave)
+{
+    twin_sector_t *s = head();
+    if (!s || !s->result || interleave < 0 || interleave >= TWIN_INTERLEAVES)
+        return -1;
+    return s->result->list_count[interleave];
+}
+
+int tcr_twin_erasure_index(int interleave, int entry)
+{
+    twin_sector_t *s = head();
+    if (!s || !s->result || interleave < 0 || interleave >= TWIN_INTERLEAVES || entry < 0 ||
+        entry >= s->result->list_count[interleave])
+        return -1;
+    return s->result->list[interleave][entry];
+}
+
+int tcr_twin_interleave_fail(int interleave)
+{
+    twin_sector_t *s = head();
+    if (!s || !s->result || interleave < 0 || interleave >= TWIN_INTERLEAVES)
+        return -1;
+    return s->result->interleave_fail[interleave];
+}
+
+int tcr_twin_erase_cfg(void)
+{
+    twin_sector_t *s = head();
+    return s && s->result ? (int)s->result->erase_cfg : -1;
+}
+
+const twin_result_t *twin_head_result(void)
+{
+    twin_sector_t *s = head();
+    return s ? s->result : NULL;
 }
 
 int tcr_twin_seq(void)

@@ -53,6 +53,9 @@ void twin_fields_decode(const twin_zone_t *zone, twin_fields_t *fields)
         fields->resp[i] = field_signed(zone, TCR_F_RESP(i), TCR_W_RESP);
     for (int c = 0; c < 2; c++)
         fields->dtab[c] = field_bits(zone, TCR_F_DTAB(c), TCR_W_DTAB);
+    for (int b = 0; b < 5; b++)
+        fields->rel_scale[b] = (int)field_bits(zone, TCR_F_REL_SCALE(b), TCR_W_REL_SCALE);
+    fields->rel_shift = (int)field_bits(zone, TCR_F_REL_SHIFT, TCR_W_REL_SHIFT);
 
     /* threshold table */
     for (int h = 0; h < 16; h++) {
@@ -127,6 +130,7 @@ void twin_regs_reset(twin_regs_t *regs)
     regs->sync_qual = TCR_SYNC_QUAL_RESET;
     regs->sync_acq_limit = TCR_SYNC_ACQ_LIMIT_RESET;
     regs->sync_window = TCR_SYNC_WINDOW_RESET;
+    regs->erase_cfg = TCR_ERASE_CFG_RESET;
 }
 
 static int defined_address(uint32_t addr)
@@ -203,6 +207,9 @@ void twin_regs_write(twin_regs_t *regs, int64_t cycle, uint32_t addr, uint32_t d
         return;
     case TCR_SYNC_WINDOW:
         regs->sync_window = merge(regs->sync_window, data, strb) & 0xFFFFu;
+        return;
+    case TCR_ERASE_CFG:
+        regs->erase_cfg = merge(regs->erase_cfg, data, strb) & 0x3FFFu;
         return;
     default:
         break;

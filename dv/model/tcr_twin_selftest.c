@@ -7,6 +7,7 @@
 
 #include "../../sw/tcr_regs.h"
 #include "tcr_chan_track.h"
+#include "tcr_code.h"
 #include "tcr_model.h"
 #include "tcr_twin_units.h"
 
@@ -17,6 +18,10 @@
 #define DENSITY 2.0
 #define OMEGA 1.005
 #define CASE_DIR "dv/tests/cases"
+#define SYMBOLS 3440
+#define INTERLEAVES 4
+#define RELIABILITY_UNIT 0.1 /* noise sigma per reliability step */
+#define NOISY_BER 1.5e-3      /* case file check BER allowed for the noisy scenario */
 
 /* BENCH STATE */
 static struct {
@@ -29,6 +34,7 @@ static struct {
     int beats;
     long long last_tlast;
     long long stall_until; /* tready low before this cycle */
+    int erase_cfg;
     int failures;
 } bench = {.output_first = -1, .last_tlast = -1};
 
@@ -38,7 +44,16 @@ typedef struct {
     int seq;
     int fail;
     int overrun_before;
+    int corrected;   /* -1 where the bench cannot tell */
+    int erasures;
+    int erase_cfg;
+    int noisy;
+    int candidates[4];     /* invalid-codeword candidates per interleave, ascending */
+    short candidate[4][64];
+    int list_count[4];     /* lists from the bench's own detector run */
+    short list[4][40];
     unsigned char user[TWIN_USER_BYTES];
+    unsigned char care[TWIN_USER_BYTES];
 } expected_t;
 
 static expected_t expected[64];
@@ -133,6 +148,8 @@ static void design_zone(uint32_t *part)
 /* Decisions lag the written bits by this many bits (equalizer delay). */
 static int decision_delay;
 static double channel_density = DENSITY;
+static double design_snr;
+static double noisy_snr; /* 0 when the zone has no check run to go by */
 
 /* Four 256-bit words in hex, word 0 first, most significant digit first. A
    comment line may give the equalizer delay. */
@@ -141,6 +158,7 @@ static int load_zone(const char *path, uint32_t *part)
     FILE *file = fopen(path, "r");
     char line[512];
     int words = 0;
+    double check_bits = 0.0;
 
     if (!file)
         return 0;
@@ -154,10 +172,21 @@ static int load_zone(const char *path, uint32_t *part)
         if (*p == '#' || *p == '/' || *p == '\0') {
             const char *delay = strstr(p, "Equalizer delay ");
             const char *density = strstr(p, "--density ");
+            const char *snr = strstr(p, "--snr ");
+            const char *bits = strstr(p, "check runs of ");
+            double check_snr;
+            int errors;
             if (delay)
                 decision_delay = atoi(delay + strlen("Equalizer delay "));
             if (density)
                 channel_density = atof(density + strlen("--density "));
+            if (snr)
+                design_snr = atof(snr + strlen("--snr "));
+            if (bits)
+                check_bits = atof(bits + strlen("check runs of "));
+            if (sscanf(p, "// %lf dB: %d bit errors", &check_snr, &errors) == 2 && check_bits > 0.0 &&
+                errors <= NOISY_BER * check_bits && (noisy_snr == 0.0 || check_snr < noisy_snr))
+                noisy_snr = check_snr;
             continue;
         }
         if (p[0] == '0' && (p[1] == 'x' || p[1] == 'X'))
@@ -192,6 +221,111 @@ static long long zone_field(const uint32_t *part, int offset, int width)
     return value;
 }
 
+/* RELIABILITY SCALE */
+static int dtab_bit(const twin_fields_t *f, int c, int y)
+{
+    return (int)((f->dtab[c] >> y) & 1u);
+}
+
+static long long threshold(const twin_fields_t *f, int h, int b)
+{
+    int m = b < 2 ? 0 : b < 4 ? 1 : 2;
+    long long t = 128LL * f->det_thr[h & 1][b];
+    for (int j = 0; j < 3; j++)
+        for (int i = 1; i + j <= 4; i++)
+            t += (long long)f->det_q[m][j] * f->resp[i + j] * (((h >> (i - 1)) & 1) ? 1 : -1);
+    return t;
+}
+
+/* Decisions and reliabilities recomputed from z for a read's ready words,
+   which begin at word 16. */
+static int check_reliability(const twin_fields_t *f, const signed char *z, const unsigned char *decision,
+                             const unsigned char *reliability, long long bits)
+{
+    int h = 0;
+    int previous = 0;
+    int differing = 0;
+
+    for (long long k = 8 * 16; k + 2 < bits; k++) {
+        long long filter[3];
+        int y = 0;
+        int y_flipped = 0;
+        int c = h & 1;
+
+        for (int m = 0; m < 3; m++)
+            filter[m] = (long long)f->det_q[m][0] * z[k] + (long long)f->det_q[m][1] * z[k + 1] +
+                        (long long)f->det_q[m][2] * z[k + 2];
+        for (int b = 0; b < 5; b++) {
+            long long value = filter[b < 2 ? 0 : b < 4 ? 1 : 2];
+            y |= (value >= threshold(f, h, b)) << b;
+            y_flipped |= (value >= threshold(f, h ^ 1, b)) << b;
+        }
+        int a = dtab_bit(f, c, y);
+        int r = 15;
+        for (int b = 0; b < 5; b++) {
+            if (dtab_bit(f, c, y ^ (1 << b)) == a)
+                continue;
+            long long distance = llabs(filter[b < 2 ? 0 : b < 4 ? 1 : 2] - threshold(f, h, b));
+            long long mu = (distance * f->rel_scale[b]) >> (7 + f->rel_shift);
+            if (mu < r)
+                r = (int)mu;
+        }
+        if (dtab_bit(f, c ^ 1, y_flipped) != a && previous < r)
+            r = previous;
+
+        differing += a != decision[k] || r != reliability[k];
+        h = ((h << 1) | a) & 15;
+        previous = r;
+    }
+    return differing;
+}
+
+static void calibrate_reliability(uint32_t *part)
+{
+    static unsigned char decision[60000];
+    static unsigned char reliability[60000];
+    static signed char z_clean[60000];
+    static signed char z_noisy[60000];
+    twin_fields_t fields;
+    twin_zone_t zone;
+    twin_run_log_t log = {.decision = decision, .reliability = reliability};
+    int given = 0;
+
+    memcpy(zone.part, part, sizeof zone.part);
+    twin_fields_decode(&zone, &fields);
+    for (int b = 0; b < 5; b++)
+        given |= fields.rel_scale[b] != 0;
+
+    tcr_chan_reset(99);
+    tcr_chan_set_rate((double)fields.omega / 16777216.0, 0.0);
+    tcr_chan_add_gap(300);
+    tcr_chan_add_sector(512, 99);
+    tcr_chan_add_gap(200);
+    log.bits = tcr_chan_track_length() + decision_delay;
+
+    /* read bit k is track bit k */
+    for (int pass = 0; pass < 2; pass++) {
+        tcr_chan_set_channel(pass ? design_snr : NOISE_OFF, channel_density, 1.0, 0.0);
+        tcr_chan_render((double)fields.start_phase / 16777216.0);
+        log.z = pass ? z_noisy : z_clean;
+        twin_run_detector(&fields, tcr_chan_adc_sample, &log);
+    }
+    if (!given) {
+        twin_reliability_scale(&fields, z_clean, z_noisy, tcr_chan_sector_bit(0, 2),
+                               tcr_chan_sector_bit(0, 3), RELIABILITY_UNIT);
+        for (int b = 0; b < 5; b++)
+            put_field(part, TCR_F_REL_SCALE(b), TCR_W_REL_SCALE, fields.rel_scale[b]);
+        put_field(part, TCR_F_REL_SHIFT, TCR_W_REL_SHIFT, fields.rel_shift);
+        twin_run_detector(&fields, tcr_chan_adc_sample, &log);
+    }
+    printf("reliability scale at %g dB: rel_scale %d %d %d %d %d, rel_shift %d\n", design_snr,
+           fields.rel_scale[0], fields.rel_scale[1], fields.rel_scale[2], fields.rel_scale[3],
+           fields.rel_scale[4], fields.rel_shift);
+
+    int differing = check_reliability(&fields, z_noisy, decision, reliability, log.bits);
+    check(differing == 0, "detector bits differing from the recomputation", differing, 0);
+}
+
 /* ONE CYCLE */
 static void start_output(void)
 {
@@ -210,6 +344,145 @@ static void start_output(void)
     bench.beats = 0;
 }
 
+/* EXPECTED ERASURE LISTS */
+#define RUN_BITS 262144
+
+static unsigned char run_decision[RUN_BITS];
+static unsigned char run_reliability[RUN_BITS];
+static long long run_offset;
+
+static int shifted_sample(long long m)
+{
+    return tcr_chan_adc_sample(m + run_offset);
+}
+
+static void run_detector(const uint32_t *part, long long first_sample)
+{
+    twin_zone_t zone;
+    twin_fields_t fields;
+    twin_run_log_t log = {.decision = run_decision, .reliability = run_reliability};
+
+    memcpy(zone.part, part, sizeof zone.part);
+    twin_fields_decode(&zone, &fields);
+    run_offset = first_sample;
+    log.bits = tcr_chan_track_length() + decision_delay + 64;
+    if (log.bits > RUN_BITS)
+        log.bits = RUN_BITS;
+    twin_run_detector(&fields, shifted_sample, &log);
+}
+
+/* The streaming rule leaves the cap candidates of lowest score, the earlier
+   symbol first among equal scores, so the bench sorts instead. */
+static void expect_lists(expected_t *e)
+{
+    static int score[SYMBOLS];
+    static int candidate[SYMBOLS];
+    int nibble_score[8600];
+    int nibble_invalid[8600];
+    int edc_failed[215];
+    const unsigned char *bit = run_decision + e->first_bit;
+    const unsigned char *rel = run_reliability + e->first_bit;
+    int thr_edc = e->erase_cfg & 15;
+    int thr_low = (e->erase_cfg >> 4) & 15;
+    int cap = (e->erase_cfg >> 8) & 63;
+    int previous = bit[-1];
+    int count = 0;
+
+    if (cap > 40)
+        cap = 40;
+    for (int block = 0; block < 215; block++) {
+        int parity[2] = {0, 0};
+        for (int w = 0; w < 41; w++) {
+            int word = 0;
+            int lowest = 15;
+            for (int b = 0; b < 5; b++) {
+                int n = 205 * block + 5 * w + b;
+                word = (word << 1) | (bit[n] ^ previous);
+                previous = bit[n];
+                parity[(5 * w + b) & 1] ^= bit[n];
+                lowest = rel[n] < lowest ? rel[n] : lowest;
+            }
+            if (w < 40) {
+                int value;
+                nibble_invalid[count] = !tcr_code_decode(word, &value);
+                nibble_score[count++] = lowest;
+            }
+        }
+        edc_failed[block] = parity[0] | parity[1];
+    }
+
+    for (int p = 0; p < SYMBOLS; p++) {
+        int invalid = 0;
+        score[p] = 15;
+        for (int v = 10 * p / 4; v <= (10 * p + 9) / 4; v++) {
+            score[p] = nibble_score[v] < score[p] ? nibble_score[v] : score[p];
+            invalid |= nibble_invalid[v];
+        }
+        candidate[p] = (edc_failed[p / 16] && score[p] <= thr_edc) || score[p] <= thr_low || invalid;
+    }
+
+    e->erasures = 0;
+    for (int i = 0; i < INTERLEAVES; i++) {
+        int n = 0;
+        for (int level = 0; level <= 15 && n < cap; level++)
+            for (int p = i; p < SYMBOLS && n < cap; p += INTERLEAVES)
+                if (candidate[p] && score[p] == level)
+                    e->list[i][n++] = (short)(p / INTERLEAVES);
+        for (int a = 1; a < n; a++)
+            for (int b = a; b > 0 && e->list[i][b - 1] > e->list[i][b]; b--) {
+                short t = e->list[i][b];
+                e->list[i][b] = e->list[i][b - 1];
+                e->list[i][b - 1] = t;
+            }
+        e->list_count[i] = n;
+        e->erasures += n;
+    }
+}
+
+/* Lists hold ascending indices within the cap, and add up to sts_erasures. */
+static void check_lists(const expected_t *e)
+{
+    int cap = (e->erase_cfg >> TCR_ERASE_CAP_SHIFT) & 63;
+    int total = 0;
+    int ordered = 1;
+    int differing = 0;
+
+    if (cap > 40)
+        cap = 40;
+    for (int i = 0; i < INTERLEAVES; i++) {
+        int count = tcr_twin_erasure_count(i);
+        int found = 0;
+
+        check(count >= 0 && count <= cap, "erasure list length", count, cap);
+        total += count;
+        differing += count != e->list_count[i];
+        for (int n = 0; n < count; n++) {
+            if (n > 0)
+                ordered &= tcr_twin_erasure_index(i, n) > tcr_twin_erasure_index(i, n - 1);
+            if (n < e->list_count[i])
+                differing += tcr_twin_erasure_index(i, n) != e->list[i][n];
+            for (int c = 0; c < e->candidates[i]; c++)
+                found += tcr_twin_erasure_index(i, n) == e->candidate[i][c];
+        }
+
+        /* invalid codewords are candidates whatever their score */
+        if (!e->noisy && e->erase_cfg == TCR_ERASE_CFG_RESET)
+            check(found == e->candidates[i], "invalid codewords on the erasure list", found,
+                  e->candidates[i]);
+    }
+    check(ordered, "erasure list order", 0, 1);
+    check(differing == 0, "erasure list entries differing from the bench", differing, 0);
+    check(total == tcr_twin_erasures(), "erasure lists against sts_erasures", total, tcr_twin_erasures());
+
+    if (e->noisy) {
+        const twin_result_t *r = twin_head_result();
+        printf("  %s: lists %d %d %d %d, corrected %d (%d on a list), EDC failures %d\n",
+               tcr_twin_fail() ? "FAILED" : "decoded", tcr_twin_erasure_count(0), tcr_twin_erasure_count(1),
+               tcr_twin_erasure_count(2), tcr_twin_erasure_count(3), tcr_twin_corrected(),
+               r ? r->corrected_on_list : -1, r ? r->edc_failures : -1);
+    }
+}
+
 static void check_delivered(void)
 {
     const expected_t *e = &expected[expected_head++];
@@ -218,15 +491,20 @@ static void check_delivered(void)
     printf("sector seq %d: D %lld, c(k_last) %lld, first beat %lld, tlast %lld\n", tcr_twin_seq(),
            tcr_twin_first_bit(), e->last_tap_cycle, bench.output_first, bench.cycle);
     for (int i = 0; i < TWIN_USER_BYTES; i++)
-        mismatches += tcr_twin_byte(i) != e->user[i];
+        mismatches += e->care[i] && tcr_twin_byte(i) != e->user[i];
     check(mismatches == 0, "user bytes differing", mismatches, 0);
     check(tcr_twin_fail() == e->fail, "sts_fail", tcr_twin_fail(), e->fail);
     check(tcr_twin_seq() == e->seq, "sts_seq", tcr_twin_seq(), e->seq);
     check(tcr_twin_overrun_before() == e->overrun_before, "sts_overrun_before", tcr_twin_overrun_before(),
           e->overrun_before);
     check(tcr_twin_first_bit() == e->first_bit, "first data bit D", tcr_twin_first_bit(), e->first_bit);
-    check(tcr_twin_corrected() == 0 && tcr_twin_erasures() == 0, "sts_corrected and sts_erasures",
-          tcr_twin_corrected() + tcr_twin_erasures(), 0);
+    if (e->corrected >= 0)
+        check(tcr_twin_corrected() == e->corrected, "sts_corrected", tcr_twin_corrected(), e->corrected);
+    if (e->erasures >= 0)
+        check(tcr_twin_erasures() == e->erasures, "sts_erasures", tcr_twin_erasures(), e->erasures);
+    check(tcr_twin_erase_cfg() == e->erase_cfg, "ERASE_CFG of the sector", tcr_twin_erase_cfg(),
+          e->erase_cfg);
+    check_lists(e);
 }
 
 /* The output side is modelled here from the written sectors alone: first beat
@@ -289,7 +567,125 @@ typedef struct {
     int stall;      /* tready low until sector 2 of 4 is dropped */
     int mark_flips; /* NRZI bits flipped in the mark of sector 0 */
     int bad_word;   /* sector 0 codeword 5 replaced by the invalid word 00000 */
+    int errors;     /* 20 symbol errors per interleave in sector 0, 21 in interleave 2 of sector 1 */
+    int erasures;   /* 40 invalid codewords in interleave 3 of sector 0, in interleave 0 of sector 1 */
+    int capped;     /* ERASE_CFG cap 8 against 12 invalid codewords in interleave 1 */
+    int erase_cfg;  /* ERASE_CFG of the read, 0 for its reset value */
+    double snr;     /* 0 for no noise */
 } plan_t;
+
+/* FAULTS */
+typedef struct {
+    int original[SYMBOLS];
+    int received[SYMBOLS]; /* as the detector reads it back */
+    int fails[INTERLEAVES];
+    int miscorrects;       /* interleave 0 decodes to a wrong word */
+    int candidates[INTERLEAVES];
+    short candidate[INTERLEAVES][64];
+} fault_t;
+
+static void symbol_error(fault_t *f, int sector, int p, int value)
+{
+    tcr_chan_corrupt_symbol(sector, p, value);
+    f->received[p] ^= value;
+}
+
+static void add_candidate(fault_t *f, int p)
+{
+    int i = p % INTERLEAVES;
+    int n = f->candidates[i]++;
+
+    while (n > 0 && f->candidate[i][n - 1] > p / INTERLEAVES) {
+        f->candidate[i][n] = f->candidate[i][n - 1];
+        n--;
+    }
+    f->candidate[i][n] = (short)(p / INTERLEAVES);
+}
+
+/* Replaces a codeword that carries bits of symbol p alone by 00000. */
+static void invalid_word(fault_t *f, int sector, int p)
+{
+    int first = (10 * p + (p & 1 ? 2 : 0)) / 4;
+    int shift = p & 1 ? 4 : 6;
+
+    tcr_chan_set_codeword(sector, first + first / 40, 0x00);
+    f->received[p] &= ~(15 << shift);
+    add_candidate(f, p);
+}
+
+static void apply_faults(const plan_t *plan, fault_t *fault)
+{
+    for (int s = 0; s < 2 && s < plan->sectors; s++)
+        for (int p = 0; p < SYMBOLS; p++)
+            fault[s].original[p] = fault[s].received[p] = tcr_chan_disk_symbol(s, p);
+
+    if (plan->corrupt) {
+        symbol_error(&fault[0], 0, 100, 0x155);
+        symbol_error(&fault[1], 1, 3300, 0x001);
+    }
+    if (plan->bad_word) {
+        tcr_chan_set_codeword(0, 5, 0x00);
+        fault[0].received[2] &= ~(15 << 6);
+        add_candidate(&fault[0], 2);
+    }
+
+    /* at the reach of the code, pad and check symbols included */
+    if (plan->errors) {
+        for (int i = 0; i < INTERLEAVES; i++)
+            for (int n = 0; n < 20; n++)
+                symbol_error(&fault[0], 0, 4 * ((819 + 37 * n) % 860) + i, 1 + (97 * n + 13 * i) % 1023);
+        for (int n = 0; n < 21; n++)
+            symbol_error(&fault[1], 1, 4 * ((5 + 41 * n) % 860) + 2, 0x2A5);
+        for (int n = 0; n < 3; n++)
+            symbol_error(&fault[1], 1, 4 * (100 + 300 * n), 0x0F0);
+        fault[1].fails[2] = 1;
+    }
+
+    /* 40 erasures with a pad symbol, then 40 erasures and one error */
+    if (plan->erasures) {
+        invalid_word(&fault[0], 0, 4 * 819 + 3);
+        for (int n = 0; n < 39; n++)
+            invalid_word(&fault[0], 0, 4 * (20 * n + 5) + 3);
+        for (int n = 0; n < 40; n++)
+            invalid_word(&fault[1], 1, 4 * (21 * n + 2));
+        symbol_error(&fault[1], 1, 4 * 850, 0x001);
+        fault[1].miscorrects = 1;
+    }
+
+    if (plan->capped) {
+        for (int n = 0; n < 12; n++)
+            invalid_word(&fault[0], 0, 4 * (60 * n + 30) + 1);
+    }
+}
+
+static void expect_sector(expected_t *e, const fault_t *f)
+{
+    int out[SYMBOLS];
+
+    e->corrected = 0;
+    e->fail = f->miscorrects;
+    memcpy(e->candidates, f->candidates, sizeof e->candidates);
+    memcpy(e->candidate, f->candidate, sizeof e->candidate);
+    memset(e->user, 0, sizeof e->user);
+    memset(e->care, 1, sizeof e->care);
+    for (int i = 0; i < INTERLEAVES; i++)
+        e->fail |= f->fails[i];
+    for (int p = 0; p < SYMBOLS; p++) {
+        int i = p % INTERLEAVES;
+        out[p] = f->fails[i] ? f->received[p] : f->original[p];
+        if (!f->fails[i])
+            e->corrected += f->received[p] != f->original[p];
+        if (f->miscorrects && i == 0 && p < 3277) {
+            e->care[p * 10 / 8] = 0;
+            e->care[(p * 10 + 9) / 8] = 0;
+        }
+    }
+    if (f->miscorrects)
+        e->corrected = -1;
+    for (int n = 0; n < 8 * TWIN_USER_BYTES; n++)
+        if ((out[n / 10] >> (9 - n % 10)) & 1)
+            e->user[n / 8] |= (unsigned char)(0x80 >> (n % 8));
+}
 
 static void load_zone_table(int zone, const uint32_t *part)
 {
@@ -299,25 +695,25 @@ static void load_zone_table(int zone, const uint32_t *part)
     apb(TCR_ZONE_COMMIT, 1u << zone);
 }
 
-static void flip_symbol(unsigned char *user, int p, int value)
-{
-    for (int b = 0; b < 10; b++) {
-        int n = 10 * p + b;
-        if (((value >> (9 - b)) & 1) && n < 8 * TWIN_USER_BYTES)
-            user[n / 8] ^= (unsigned char)(0x80 >> (n % 8));
-    }
-}
-
 static void run_read(const uint32_t *part, const plan_t *plan)
 {
     long long omega = zone_field(part, TCR_F_OMEGA, TCR_W_OMEGA);
     long long phase = zone_field(part, TCR_F_START_PHASE, TCR_W_START_PHASE);
+    int erase_cfg = plan->capped ? 0x0826 : plan->erase_cfg ? plan->erase_cfg : (int)TCR_ERASE_CFG_RESET;
+    static fault_t fault[2];
+
+    if (bench.erase_cfg != erase_cfg) {
+        apb(TCR_ERASE_CFG, (unsigned)erase_cfg);
+        bench.erase_cfg = erase_cfg;
+    }
+
     long long start = bench.cycle;
     int seq_base = tcr_twin_event_count(0);
     long long last_tap[16];
 
+    memset(fault, 0, sizeof fault);
     tcr_chan_reset(plan->seed);
-    tcr_chan_set_channel(NOISE_OFF, channel_density, 1.0, 0.0);
+    tcr_chan_set_channel(plan->snr > 0.0 ? plan->snr : NOISE_OFF, channel_density, 1.0, 0.0);
     tcr_chan_set_rate((double)omega / 16777216.0, 0.0);
     tcr_chan_add_gap(300);
     for (int s = 0; s < plan->sectors; s++) {
@@ -326,17 +722,13 @@ static void run_read(const uint32_t *part, const plan_t *plan)
         tcr_chan_add_sector(512, plan->seed * 16 + s);
     }
     tcr_chan_add_gap(200);
-    if (plan->corrupt) {
-        tcr_chan_corrupt_symbol(0, 100, 0x155);
-        tcr_chan_corrupt_symbol(1, 3300, 0x001);
-    }
+    apply_faults(plan, fault);
     if (plan->mark_flips)
         tcr_chan_corrupt_mark(0, plan->mark_flips);
-    if (plan->bad_word)
-        tcr_chan_set_codeword(0, 5, 0x00);
 
     /* ADC word t is on the port in cycle t, and read bit k is track bit k */
     tcr_chan_render(8.0 * (double)(start + 20) + (double)phase / 16777216.0);
+    run_detector(part, 8 * (start + 20));
 
     for (int s = 0; s < plan->sectors; s++) {
         long long position = phase + (tcr_chan_sector_bit(s, 3) + decision_delay) * omega;
@@ -362,13 +754,21 @@ static void run_read(const uint32_t *part, const plan_t *plan)
         e->first_bit = tcr_chan_sector_bit(s, 2) + decision_delay;
         e->last_tap_cycle = last_tap[s];
         e->seq = (seq_base + s) & 0xFFFF;
-        e->fail = (plan->corrupt && s < 2) || (plan->bad_word && s == 0);
-        for (int i = 0; i < TWIN_USER_BYTES; i++)
-            e->user[i] = (unsigned char)tcr_chan_user_byte(s, i);
-        if (plan->corrupt && s == 0)
-            flip_symbol(e->user, 100, 0x155);
-        if (plan->bad_word && s == 0)
-            e->user[2] &= 0xF0;
+        e->erase_cfg = erase_cfg;
+        e->noisy = plan->snr > 0.0;
+        if (s < 2) {
+            expect_sector(e, &fault[s]);
+        } else {
+            e->fail = 0;
+            e->corrected = 0;
+            memset(e->candidates, 0, sizeof e->candidates);
+            memset(e->care, 1, sizeof e->care);
+            for (int i = 0; i < TWIN_USER_BYTES; i++)
+                e->user[i] = (unsigned char)tcr_chan_user_byte(s, i);
+        }
+        expect_lists(e);
+        if (e->noisy)
+            e->corrected = -1;
     }
 
     bench.zone_sel = plan->zone_first;
@@ -398,7 +798,7 @@ static void expect_counts(const char *name, const int *want)
     check(tcr_twin_pending() == 0, what, tcr_twin_pending(), 0);
 }
 
-static int run_suite(const uint32_t *part, const char *source, int mtr_detector)
+static int run_suite(uint32_t *part, const char *source, int mtr_detector)
 {
     static const plan_t single = {.sectors = 1, .seed = 1};
     static const plan_t three = {.sectors = 3, .seed = 2};
@@ -413,12 +813,18 @@ static int run_suite(const uint32_t *part, const char *source, int mtr_detector)
     static const plan_t three_mark_errors = {.sectors = 2, .seed = 11, .mark_flips = 3};
     static const plan_t invalid_word = {.sectors = 1, .seed = 12, .bad_word = 1};
     static const plan_t after_reset = {.sectors = 2, .seed = 9};
+    static const plan_t symbol_errors = {.sectors = 2, .seed = 14, .errors = 1};
+    static const plan_t erasures = {.sectors = 2, .seed = 15, .erasures = 1};
+    static const plan_t capped = {.sectors = 1, .seed = 16, .capped = 1};
+    static const plan_t every_symbol = {.sectors = 1, .seed = 18, .erase_cfg = 0x28F6};
+    const plan_t noisy = {.sectors = 4, .seed = 17, .snr = noisy_snr};
 
     memset(&bench, 0, sizeof bench);
     bench.output_first = -1;
     bench.last_tlast = -1;
     expected_count = 0;
     expected_head = 0;
+    calibrate_reliability(part);
     printf("zone: %s, density %g, omega 0x%07llx, start_phase 0x%06llx, decision delay %d\n", source,
            channel_density, zone_field(part, TCR_F_OMEGA, TCR_W_OMEGA),
            zone_field(part, TCR_F_START_PHASE, TCR_W_START_PHASE), decision_delay);
@@ -456,23 +862,38 @@ static int run_suite(const uint32_t *part, const char *source, int mtr_detector)
     expect_counts("mark with three bit errors", (const int[]){18, 1, 17, 1, 1, 1});
     run_read(part, &invalid_word);
     expect_counts("invalid codeword", (const int[]){19, 1, 18, 1, 1, 1});
+    run_read(part, &symbol_errors);
+    expect_counts("symbol errors at and beyond reach", (const int[]){21, 1, 20, 1, 1, 1});
+    run_read(part, &erasures);
+    expect_counts("40 erasures, then 40 erasures and an error", (const int[]){23, 1, 22, 1, 1, 1});
+    run_read(part, &capped);
+    expect_counts("erasure list cap", (const int[]){24, 1, 23, 1, 1, 1});
+    run_read(part, &every_symbol);
+    expect_counts("every symbol a candidate", (const int[]){25, 1, 24, 1, 1, 1});
 
     /* Two flipped mark bits break the MTR rule, which only a detector that
        ignores the code (the designed zone) reads back as written. */
     if (!mtr_detector) {
         run_read(part, &two_mark_errors);
-        expect_counts("mark with two bit errors", (const int[]){21, 1, 20, 1, 1, 1});
+        expect_counts("mark with two bit errors", (const int[]){27, 1, 26, 1, 1, 1});
     }
 
     /* a reset between reads restarts the counts and the sequence number */
     for (int i = 0; i < 3; i++)
         step(0, 0, 0, 0);
     idle(70);
+    bench.erase_cfg = TCR_ERASE_CFG_RESET;
     load_zone_table(0, part);
     bench.zone_valid = 1u << 0;
     apb(TCR_ZONE_VALID, bench.zone_valid);
     run_read(part, &after_reset);
     expect_counts("two back-to-back sectors after a reset", (const int[]){2, 0, 2, 0, 0, 0});
+
+    if (noisy_snr > 0.0) {
+        printf("four sectors at %g dB:\n", noisy_snr);
+        run_read(part, &noisy);
+        expect_counts("sectors with noise", (const int[]){6, 0, 6, 0, 0, 0});
+    }
 
     check(tcr_twin_debug_count(0) == 0, "pslverr mismatches", tcr_twin_debug_count(0), 0);
     check(tcr_twin_debug_count(1) == 0, "twin internal errors", tcr_twin_debug_count(1), 0);
@@ -514,6 +935,8 @@ int main(int argc, char **argv)
 
         decision_delay = 0;
         channel_density = DENSITY;
+        design_snr = 24.0;
+        noisy_snr = 0.0;
         design_zone(part);
         failures += run_suite(part, "designed zone", 0) != 0;
     } else {
@@ -524,6 +947,8 @@ int main(int argc, char **argv)
     for (int i = 0; i < count; i++) {
         decision_delay = 0;
         channel_density = DENSITY;
+        design_snr = 24.0;
+        noisy_snr = 0.0;
         if (load_zone(found[i], part) <= 0) {
             printf("cannot read zone case %s\n", found[i]);
             failures++;

@@ -80,6 +80,29 @@ static int z_at(const twin_read_t *read, int64_t bit)
     return bit < 8 * read->next_word ? read->z[RING(bit)] : 0;
 }
 
+static int boundary_filter(int boundary)
+{
+    return boundary < 2 ? 0 : boundary < 4 ? 1 : 2;
+}
+
+static unsigned comparators(const twin_fields_t *fields, const int32_t *filter, unsigned h)
+{
+    unsigned y = 0;
+    for (int b = 0; b < 5; b++)
+        if (filter[boundary_filter(b)] >= fields->threshold[h][b])
+            y |= 1u << b;
+    return y;
+}
+
+static int margin(const twin_fields_t *fields, const int32_t *filter, unsigned h, int b)
+{
+    int64_t distance = (int64_t)filter[boundary_filter(b)] - fields->threshold[h][b];
+    if (distance < 0)
+        distance = -distance;
+    int64_t scaled = (distance * fields->rel_scale[b]) >> (7 + fields->rel_shift);
+    return scaled > 15 ? 15 : (int)scaled;
+}
+
 static void detect_word(twin_read_t *read, int64_t word, int ready)
 {
     const twin_fields_t *fields = &read->det_now;
@@ -87,26 +110,40 @@ static void detect_word(twin_read_t *read, int64_t word, int ready)
     for (int lane = 0; lane < 8; lane++) {
         int64_t bit = 8 * word + lane;
         int decision = 0;
+        int reliability = 0;
 
         if (ready) {
             int32_t filter[3];
             unsigned h = read->history & 15u;
             int c = (int)(h & 1u);
-            unsigned y = 0;
 
             for (int m = 0; m < 3; m++) {
                 filter[m] = 0;
                 for (int j = 0; j < 3; j++)
                     filter[m] += fields->det_q[m][j] * z_at(read, bit + j);
             }
-            for (int b = 0; b < 5; b++) {
-                int m = b < 2 ? 0 : b < 4 ? 1 : 2;
-                if (filter[m] >= fields->threshold[h][b])
-                    y |= 1u << b;
-            }
+            unsigned y = comparators(fields, filter, h);
             decision = (int)((fields->dtab[c] >> y) & 1u);
+
+            /* Max-Log margin over the boundaries that bound the decision */
+            reliability = 15;
+            for (int b = 0; b < 5; b++) {
+                if ((int)((fields->dtab[c] >> (y ^ (1u << b))) & 1u) == decision)
+                    continue;
+                int mu = margin(fields, filter, h, b);
+                if (mu < reliability)
+                    reliability = mu;
+            }
+
+            /* error propagation through the previous decision */
+            unsigned flipped = h ^ 1u;
+            int other = (int)((fields->dtab[c ^ 1] >> comparators(fields, filter, flipped)) & 1u);
+            int previous = bit > 0 ? read->reliability[RING(bit - 1)] : 0;
+            if (other != decision && previous < reliability)
+                reliability = previous;
         }
         read->decision[RING(bit)] = decision;
+        read->reliability[RING(bit)] = (unsigned char)reliability;
         read->history = ((read->history << 1) | (unsigned)decision) & 15u;
     }
 }

@@ -75,6 +75,7 @@ static void data_bit(twin_read_t *read, int64_t bit)
         return;
     }
     sync->field[bit - sync->data_first] = (unsigned char)read->decision[RING(bit)];
+    sync->field_reliability[bit - sync->data_first] = read->reliability[RING(bit)];
     if (bit == sync->data_last) {
         sync->state = SYNC_ACQUIRE;
         sync->acquire_first = bit + 1;

@@ -39,6 +39,8 @@ typedef struct {
     int det_thr[2][5];
     int resp[5];
     uint32_t dtab[2];
+    int rel_scale[5];
+    int rel_shift;
     int32_t threshold[16][5]; /* T[h][b], 2^-7 output LSB */
 } twin_fields_t;
 
@@ -56,6 +58,7 @@ typedef struct {
     uint32_t sync_qual;
     uint32_t sync_acq_limit;
     uint32_t sync_window;
+    uint32_t erase_cfg;
     long long pslverr_mismatches;
 } twin_regs_t;
 
@@ -81,6 +84,7 @@ typedef struct {
     unsigned acq_limit;
     unsigned search_window;
     unsigned char field[TWIN_FIELD_BITS];
+    unsigned char field_reliability[TWIN_FIELD_BITS];
 } twin_sync_t;
 
 /* READ STREAM */
@@ -101,6 +105,7 @@ typedef struct {
     int z[TWIN_BIT_RING];
     int tentative[TWIN_BIT_RING];
     int decision[TWIN_BIT_RING];
+    unsigned char reliability[TWIN_BIT_RING];
     unsigned char gate[TWIN_BIT_RING];
 
     twin_fields_t eq_now;
@@ -137,8 +142,46 @@ void twin_on_abort(twin_read_t *read);
 void twin_on_sector_end(twin_read_t *read, int64_t last_bit);
 void twin_on_internal_error(const char *what);
 
-/* MODULATION DECODER AND RS SYNDROMES */
-int twin_decode_field(const unsigned char *field, int mark_level, unsigned char *bytes);
+/* MODULATION DECODER, ERASURE MARKER AND RS DECODER */
+#define TWIN_INTERLEAVES 4
+#define TWIN_ERASE_MAX 40
+
+typedef struct {
+    unsigned char bytes[TWIN_USER_BYTES];
+    uint32_t erase_cfg;
+    int fail;
+    int corrected;
+    int erasures;
+    int list_count[TWIN_INTERLEAVES];
+    short list[TWIN_INTERLEAVES][TWIN_ERASE_MAX]; /* index j, ascending */
+    int interleave_fail[TWIN_INTERLEAVES];
+    int corrected_on_list; /* changed symbols that were on a list */
+    int edc_failures;
+} twin_result_t;
+
+void twin_decode_field(const unsigned char *field, const unsigned char *reliability, int mark_level,
+                       uint32_t erase_cfg, twin_result_t *result);
+
+/* Result of the oldest predicted sector, NULL if none. */
+const twin_result_t *twin_head_result(void);
+
+/* DETECTOR RUNS OUTSIDE THE CYCLE MODEL */
+typedef struct {
+    long long bits;         /* read bits 0 to bits - 1 */
+    unsigned char *decision;
+    unsigned char *reliability;
+    signed char *z;         /* optional */
+} twin_run_log_t;
+
+/* Runs one read from bit 0 with fixed fields and no framing, with read
+   sample m taken from adc_sample(m). */
+void twin_run_detector(const twin_fields_t *fields, int (*adc_sample)(long long), twin_run_log_t *log);
+
+/* Sets rel_scale so that one reliability step is unit times the standard
+   deviation of the boundary filter's noise, measured as z_noisy - z_clean
+   over bits first to last. Returns the rel_shift used. */
+int twin_reliability_scale(twin_fields_t *fields, const signed char *z_clean,
+                           const signed char *z_noisy, long long first, long long last, double unit);
 
 /* Debug counters, not in the DPI set: 0 pslverr differing from the twin's own
    prediction, 1 internal errors, 2 tlast acceptances with no slot holder. */

@@ -1,0 +1,208 @@
+/* Every model C file is linked into the simulator and the self-tests, so the
+   program is compiled only with TCR_BER_MAIN defined. */
+#ifdef TCR_BER_MAIN
+
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "tcr_chan_track.h"
+#include "tcr_float.h"
+#include "tcr_model.h"
+#include "tcr_twin_units.h"
+
+#define SECTORS 24 /* 1,057,800 data bits */
+#define TRACK_SEED 7
+#define DESIGN_SEED 1
+#define START_PHASE 0x4C0000 /* Q0.24 */
+#define TARGET_BER 1e-3
+#define EVENT_GAP 4          /* correct decisions that end an error event */
+#define EDC_BLOCK_BITS 205
+#define EDC_SPAN 4           /* blocks an event can reach */
+#define SNR_FIRST 22.0
+#define SNR_STEP 0.5
+#define SNR_POINTS 9
+
+typedef struct {
+    long long bits;
+    long long errors;
+    long long events[4]; /* 1, 2, 3 and more bits long */
+    long long wrong[4];  /* 1, 2, 3 and more bit errors */
+    long long detected;  /* events that change a parity of their EDC block */
+    long long longest;
+} count_t;
+
+static long long track_bits;
+static unsigned char *fixed_decision;
+static unsigned char *fixed_reliability;
+static unsigned char *float_decision;
+
+/* ERROR COUNTS */
+static void count_errors(const unsigned char *decision, int delay, count_t *count)
+{
+    memset(count, 0, sizeof *count);
+    for (int s = 0; s < SECTORS; s++) {
+        long long first = -1;
+        long long last = -1;
+        long long wrong = 0;
+        long long field = tcr_chan_sector_bit(s, 2);
+        long long end = tcr_chan_sector_bit(s, 3);
+        int parity[EDC_SPAN][2];
+        for (long long b = field; b <= end + EVENT_GAP; b++) {
+            int error = b <= end && decision[b + delay] != tcr_chan_track_level(b);
+            long long block = (b - field) / EDC_BLOCK_BITS;
+            int position = (int)((b - field) % EDC_BLOCK_BITS);
+            if (b <= end)
+                count->bits++;
+            if (error) {
+                count->errors++;
+                if (first < 0) {
+                    first = b;
+                    wrong = 0;
+                    memset(parity, 0, sizeof parity);
+                }
+                long long first_block = (first - field) / EDC_BLOCK_BITS;
+                if (block - first_block < EDC_SPAN)
+                    parity[block - first_block][position & 1] ^= 1;
+                last = b;
+                wrong++;
+            } else if (first >= 0 && b - last >= EVENT_GAP) {
+                long long length = last - first + 1;
+                int seen = 0;
+                for (int k = 0; k < EDC_SPAN; k++)
+                    seen |= parity[k][0] | parity[k][1];
+                count->detected += seen;
+                count->events[length < 4 ? length - 1 : 3]++;
+                count->wrong[wrong < 4 ? wrong - 1 : 3]++;
+                if (length > count->longest)
+                    count->longest = length;
+                first = -1;
+            }
+        }
+    }
+}
+
+static double rate(const count_t *count)
+{
+    return (double)count->errors / (double)count->bits;
+}
+
+/* ONE SNR POINT */
+static void measure(double snr, const twin_fields_t *fields, const tcr_float_zone_t *zone, count_t *fixed,
+                    count_t *real)
+{
+    double first_bit = (double)fields->start_phase / 16777216.0;
+    twin_run_log_t log = {.bits = track_bits, .decision = fixed_decision, .reliability = fixed_reliability};
+
+    /* read bit k is track bit k, for both receivers */
+    tcr_chan_set_channel(snr, zone->density, 1.0, 0.0);
+    tcr_chan_render(first_bit);
+
+    twin_run_detector(fields, tcr_chan_adc_sample, &log);
+    count_errors(fixed_decision, zone->delay, fixed);
+    if (real) {
+        tcr_float_receive(zone, first_bit, track_bits, float_decision);
+        count_errors(float_decision, zone->delay, real);
+    }
+}
+
+/* SNR of the target BER on the measured curve, log BER linear in dB */
+static double crossing(const double *snr, const double *ber, int points)
+{
+    for (int i = 0; i + 1 < points; i++) {
+        if (ber[i] >= TARGET_BER && ber[i + 1] < TARGET_BER && ber[i + 1] > 0.0) {
+            double a = log10(ber[i]);
+            double b = log10(ber[i + 1]);
+            return snr[i] + (snr[i + 1] - snr[i]) * (log10(TARGET_BER) - a) / (b - a);
+        }
+    }
+    return NAN;
+}
+
+int main(int argc, char **argv)
+{
+    const char *path = argc > 1 ? argv[1] : "dv/tests/cases/zone_d20.hex";
+    uint32_t part[TWIN_ZONE_PARTS];
+    twin_zone_t packed;
+    twin_fields_t fields;
+    tcr_float_zone_t zone;
+    double snr[SNR_POINTS];
+    double ber_fixed[SNR_POINTS];
+    double ber_float[SNR_POINTS];
+    count_t fixed;
+    count_t real;
+
+    if (!tcr_float_load(path, part, &zone)) {
+        fprintf(stderr, "tcr_ber: cannot read zone case %s\n", path);
+        return 2;
+    }
+    memcpy(packed.part, part, sizeof packed.part);
+    twin_fields_decode(&packed, &fields);
+    fields.start_phase = START_PHASE;
+
+    if (!zone.taps_given)
+        tcr_float_design_equalizer(&zone, DESIGN_SEED);
+    printf("zone %s: density %g, delay %d\n", path, zone.density, zone.delay);
+    printf("real equalizer %s:", zone.taps_given ? "from the case file" : "designed at the case file's SNR");
+    for (int t = 0; t < 10; t++)
+        printf(" %.4f", zone.tap[t]);
+    printf("\nreal boundaries: %s\n",
+           zone.boundaries_given ? "from the case file" : "the zone's Q3.7 filters and thresholds");
+
+    /* track of back-to-back sectors */
+    tcr_chan_reset(TRACK_SEED);
+    tcr_chan_set_rate((double)fields.omega / 16777216.0, 0.0);
+    tcr_chan_add_gap(300);
+    for (int s = 0; s < SECTORS; s++) {
+        tcr_chan_add_sector(512, 1000 + s);
+        tcr_chan_add_gap(64);
+    }
+    track_bits = tcr_chan_track_length() + zone.delay + 8;
+    fixed_decision = malloc((size_t)track_bits);
+    fixed_reliability = malloc((size_t)track_bits);
+    float_decision = malloc((size_t)track_bits);
+    if (!fixed_decision || !fixed_reliability || !float_decision)
+        abort();
+
+    printf("\n%8s %10s %10s %10s\n", "SNR dB", "bits", "fixed BER", "float BER");
+    for (int i = 0; i < SNR_POINTS; i++) {
+        snr[i] = SNR_FIRST + SNR_STEP * i;
+        measure(snr[i], &fields, &zone, &fixed, &real);
+        ber_fixed[i] = rate(&fixed);
+        ber_float[i] = rate(&real);
+        printf("%8.1f %10lld %10.3e %10.3e\n", snr[i], fixed.bits, ber_fixed[i], ber_float[i]);
+    }
+
+    double at_fixed = crossing(snr, ber_fixed, SNR_POINTS);
+    double at_float = crossing(snr, ber_float, SNR_POINTS);
+    double gap = at_fixed - at_float;
+    printf("\nSNR at BER %.0e: fixed point %.2f dB, floating point %.2f dB, gap %.2f dB (limit 0.20): %s\n",
+           TARGET_BER, at_fixed, at_float, gap, fabs(gap) <= 0.2 ? "PASS" : "FAIL");
+
+    /* error events of the fixed-point detector at its own crossing */
+    measure(at_fixed, &fields, &zone, &fixed, NULL);
+    long long events = fixed.events[0] + fixed.events[1] + fixed.events[2] + fixed.events[3];
+    static const char *label[4] = {"1", "2", "3", "longer"};
+    printf("\nerror events at %.2f dB: BER %.2e, %lld events, longest %lld bits; an event ends at %d correct bits\n",
+           at_fixed, rate(&fixed), events, fixed.longest, EVENT_GAP);
+    printf("%8s %10s %7s %12s %7s\n", "bits", "by length", "share", "by errors", "share");
+    for (int n = 0; n < 4; n++)
+        printf("%8s %10lld %6.1f%% %12lld %6.1f%%\n", label[n], fixed.events[n],
+               events ? 100.0 * (double)fixed.events[n] / (double)events : 0.0, fixed.wrong[n],
+               events ? 100.0 * (double)fixed.wrong[n] / (double)events : 0.0);
+    double short_share = events ? (double)(events - fixed.events[3]) / (double)events : 0.0;
+    double few_share = events ? (double)(events - fixed.wrong[3]) / (double)events : 0.0;
+    printf("events 1 to 3 bits long: %.1f%% (%s); events of 1 to 3 bit errors: %.1f%% (%s)\n",
+           100.0 * short_share, short_share > 0.5 ? "dominant" : "not dominant", 100.0 * few_share,
+           few_share > 0.5 ? "dominant" : "not dominant");
+    printf("events that change a parity of their EDC block: %lld of %lld (%.1f%%)\n", fixed.detected, events,
+           events ? 100.0 * (double)fixed.detected / (double)events : 0.0);
+
+    free(fixed_decision);
+    free(fixed_reliability);
+    free(float_decision);
+    return isnan(gap) || fabs(gap) > 0.2;
+}
+
+#endif
