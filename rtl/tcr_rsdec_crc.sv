@@ -17,6 +17,9 @@ module tcr_rsdec_crc
 
   localparam int unsigned CRC_W = 32;
 
+  typedef logic [CRC_W-1:0][CRC_W-1:0] crc_rows_t;
+  typedef logic [CRC_W-1:0][SLOT_DATA_W-1:0] data_rows_t;
+
   // Slot bit 8i + b is bit b of byte i, so the reflected CRC takes a word's
   // bits in index order.
   function automatic logic [CRC_W-1:0] crc_step(input logic [CRC_W-1:0] crc,
@@ -26,6 +29,32 @@ module tcr_rsdec_crc
       crc_step = (crc_step >> 1) ^ ((crc_step[0] ^ data[b]) ? CRC_POLY_REFLECTED : '0);
     end
   endfunction
+
+  // The step is linear, so each new CRC bit is the parity of fixed subsets of
+  // the old CRC and the word. The bit-serial form above builds a chain of
+  // XORs that synthesis does not rebalance.
+  function automatic crc_rows_t crc_rows();
+    logic [CRC_W-1:0] column;
+    for (int i = 0; i < CRC_W; i++) begin
+      column = crc_step(CRC_W'(1) << i, '0);
+      for (int j = 0; j < CRC_W; j++) begin
+        crc_rows[j][i] = column[j];
+      end
+    end
+  endfunction
+
+  function automatic data_rows_t data_rows();
+    logic [CRC_W-1:0] column;
+    for (int b = 0; b < SLOT_DATA_W; b++) begin
+      column = crc_step('0, SLOT_DATA_W'(1) << b);
+      for (int j = 0; j < CRC_W; j++) begin
+        data_rows[j][b] = column[j];
+      end
+    end
+  endfunction
+
+  localparam crc_rows_t CRC_ROWS = crc_rows();
+  localparam data_rows_t DATA_ROWS = data_rows();
 
   // READ ADDRESSES
   logic rd_last;
@@ -76,7 +105,11 @@ module tcr_rsdec_crc
   logic [CRC_W-1:0] crc;
   logic [CRC_W-1:0] crc_next;
 
-  assign crc_next = crc_step(crc, data_word);
+  always_comb begin
+    for (int j = 0; j < CRC_W; j++) begin
+      crc_next[j] = ^(crc & CRC_ROWS[j]) ^ ^(data_word & DATA_ROWS[j]);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (start) begin

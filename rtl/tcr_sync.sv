@@ -117,6 +117,9 @@ module tcr_sync
   logic        [WORD_IDX_W-1:0] next_word_q;
   logic                         err_this_q;
   logic        [ERR_WAIT_W-1:0] err_wait_q;
+  logic                         field_full_q;  // field_rem_q >= LANES
+  logic                         field_ends_q;  // field_rem_q <= LANES
+  logic                         field_near_end_q;  // field_rem_q <= B2B_ERR_BITS
 
   sync_state_e                  state_d;
   logic        [     RUN_W-1:0] run_d;
@@ -127,6 +130,9 @@ module tcr_sync
   logic        [WORD_IDX_W-1:0] next_word_d;
   logic                         err_this_d;
   logic        [ERR_WAIT_W-1:0] err_wait_d;
+  logic                         field_full_d;
+  logic                         field_ends_d;
+  logic                         field_near_end_d;
 
   // word results
   lanes_t                       mask;
@@ -143,76 +149,185 @@ module tcr_sync
   logic                         err_for_this;
   logic                         err_this;
 
-  assign err_for_this = (state_q == SYNC_DATA && field_rem_q <= REM_W'(B2B_ERR_BITS))
+  assign err_for_this = (state_q == SYNC_DATA && field_near_end_q)
                       || (state_q == SYNC_ACQUIRE && err_wait_q != '0);
   assign err_this = err_this_q || (snap.error && err_for_this);
+
+  // ACQUISITION AND SEARCH STEPS
+  // Both steps are worked out for every start they can have in a word, from
+  // registers and the word alone, and the word processing below only selects
+  // among the results. Run in series, field end, qualification and mark
+  // search do not fit in one cycle.
+  typedef struct packed {
+    logic             qualified;
+    logic             timeout;
+    lanes_t           lane;       // qualification bit, one-hot
+    logic [RUN_W-1:0] run;
+    logic [REM_W-1:0] rem;
+  } acquire_t;
+
+  typedef struct packed {
+    logic             found;
+    logic             timeout;
+    pos_t             lane;     // mark end bit
+    logic [REM_W-1:0] rem;
+  } search_t;
+
+  function automatic acquire_t acquire_step(input pos_t start, input logic [RUN_W-1:0] run_in,
+                                            input logic [REM_W-1:0] rem_in, input lanes_t rule,
+                                            input logic ready, input logic [RUN_W-1:0] qual_len);
+    lanes_t             open;
+    lanes_t             ok;
+    lanes_t             qual_lanes;
+    logic     [POS_W:0] span;
+    logic     [RUN_W:0] run_lane;
+    logic     [POS_W:0] trail;
+    logic               all_ok;
+    logic               tmo_hit;
+    pos_t               tmo_lane;
+    acquire_t           result;
+
+    open       = from_lane(start);
+    ok         = rule & {LANES{ready}} & open;
+    all_ok     = 1'b1;
+    trail      = '0;
+    run_lane   = '0;
+    qual_lanes = '0;
+    for (int i = 0; i < LANES; i++) begin
+      span = (POS_W + 1)'(i + 1) - (POS_W + 1)'(start);
+      all_ok = all_ok && (ok[i] || !open[i]);
+      trail = ok[i] ? trail + 1'b1 : '0;
+      run_lane = all_ok ? (RUN_W + 1)'(run_in) + (RUN_W + 1)'(span) : (RUN_W + 1)'(trail);
+      qual_lanes[i] = open[i] && ready && (run_lane >= (RUN_W + 1)'(qual_len));
+    end
+    tmo_hit  = rem_in <= REM_W'(LANES) - REM_W'(start);
+    tmo_lane = start + pos_t'(rem_in) - 1'b1;
+    if (tmo_hit) begin
+      qual_lanes = qual_lanes & below_lane(tmo_lane + 1'b1);
+    end
+
+    result = '{qualified: 1'b0, timeout: 1'b0, lane: '0, run: run_in, rem: rem_in};
+    for (int i = LANES - 1; i >= 0; i--) begin
+      if (qual_lanes[i]) result.lane = lanes_t'(1) << i;
+    end
+    if (qual_lanes != '0) begin
+      result.qualified = 1'b1;
+    end else if (tmo_hit) begin
+      result.timeout = 1'b1;
+    end else begin
+      result.run = (run_lane > (RUN_W + 1)'({RUN_W{1'b1}})) ? '1 : run_lane[RUN_W-1:0];
+      result.rem = rem_in - (REM_W'(LANES) - REM_W'(start));
+    end
+    return result;
+  endfunction
+
+  function automatic search_t search_step(input pos_t start, input logic [REM_W-1:0] rem_in,
+                                          input logic [LANES-1:0][1:0] mark_dist,
+                                          input logic ready);
+    lanes_t  allowed;
+    lanes_t  hit0;
+    lanes_t  hit1;
+    lanes_t  hit2;
+    logic    tmo_hit;
+    search_t result;
+
+    tmo_hit = rem_in <= REM_W'(LANES) - REM_W'(start);
+    allowed = from_lane(start) & {LANES{ready}};
+    if (tmo_hit) begin
+      allowed = allowed & below_lane(start + pos_t'(rem_in));
+    end
+    for (int i = 0; i < LANES; i++) begin
+      hit0[i] = allowed[i] && mark_dist[i] == 2'd0;
+      hit1[i] = allowed[i] && mark_dist[i] == 2'd1;
+      hit2[i] = allowed[i] && mark_dist[i] == 2'd2;
+    end
+
+    result = '{found: 1'b0, timeout: 1'b0, lane: '0, rem: rem_in};
+    if ((hit0 | hit1 | hit2) != '0) begin
+      result.found = 1'b1;
+      if (hit0 != '0) result.lane = first_lane(hit0);
+      else if (hit1 != '0) result.lane = first_lane(hit1);
+      else result.lane = first_lane(hit2);
+    end else if (tmo_hit) begin
+      result.timeout = 1'b1;
+    end else begin
+      result.rem = rem_in - (REM_W'(LANES) - REM_W'(start));
+    end
+    return result;
+  endfunction
+
+  logic     [REM_W-1:0] acq_limit;
+  acquire_t             acq_word;  // from bit 0 of the word
+  acquire_t             acq_field_end;  // from the bit after the field
+  search_t  [  LANES:0] search_from;  // entry s starts at bit s
+
+  assign acq_limit = (cfg.acq_limit == '0) ? REM_W'(1) : cfg.acq_limit;
+  assign acq_word = acquire_step(
+      '0,
+      p2_read_start ? '0 : run_q,
+      p2_read_start ? acq_limit : acq_rem_q,
+      p2_rule,
+      p2_ready,
+      cfg.qual_len
+  );
+  assign acq_field_end = acquire_step(
+      pos_t'(field_rem_q), '0, acq_limit, p2_rule, p2_ready, cfg.qual_len
+  );
+
+  // Entry 0 goes on with the window left, the others begin after a
+  // qualification in this word.
+  assign search_from[0] = search_step('0, win_rem_q, p2_dist, p2_ready);
+  for (genvar s = 1; s <= LANES; s++) begin : g_search
+    assign search_from[s] = search_step(pos_t'(s), cfg.search_window, p2_dist, p2_ready);
+  end
 
   // WORD PROCESSING
   // A word can carry several steps (field end, qualification, mark), so the
   // phases below run in order on the lanes each one leaves.
   always_comb begin
     sync_state_e                  cur;
-    pos_t                         start;
     logic        [WORD_IDX_W-1:0] word;
-    lanes_t                       ok;
-    lanes_t                       open;
-    lanes_t                       qual_lanes;
-    lanes_t                       allowed;
-    lanes_t                       hit0;
-    lanes_t                       hit1;
-    lanes_t                       hit2;
-    logic        [     RUN_W-1:0] run_in;
-    logic        [       POS_W:0] span;
-    logic        [       RUN_W:0] run_lane;
-    logic        [       POS_W:0] trail;
-    logic                         all_ok;
-    logic                         tmo_hit;
-    pos_t                         tmo_lane;
+    logic                         from_field_end;
+    acquire_t                     acq;
+    search_t                      search;
+    sync_state_e                  after_qual;
     pos_t                         lane;
     logic                         data_from_found;
 
-    cur             = state_q;
-    start           = '0;
-    ok              = '0;
-    open            = '0;
-    qual_lanes      = '0;
-    allowed         = '0;
-    hit0            = '0;
-    hit1            = '0;
-    hit2            = '0;
-    run_in          = '0;
-    span            = '0;
-    run_lane        = '0;
-    trail           = '0;
-    all_ok          = 1'b0;
-    tmo_hit         = 1'b0;
-    tmo_lane        = '0;
-    word            = next_word_q;
-    run_d           = run_q;
-    acq_rem_d       = acq_rem_q;
-    win_rem_d       = win_rem_q;
-    field_rem_d     = field_rem_q;
-    first_pending_d = first_pending_q;
-    next_word_d     = next_word_q;
-    err_this_d      = err_this;
-    err_wait_d      = err_wait_q - ERR_WAIT_W'(err_wait_q != '0);
-    mask            = '0;
-    field_first     = 1'b0;
-    field_last      = 1'b0;
-    field_abort     = 1'b0;
-    qualified       = 1'b0;
-    found           = 1'b0;
-    timeout         = 1'b0;
-    sector_end      = 1'b0;
-    first_bit       = '0;
-    data_from_found = 1'b0;
-    lane            = '0;
+    cur              = state_q;
+    word             = next_word_q;
+    from_field_end   = 1'b0;
+    acq              = acq_word;
+    search           = search_from[0];
+    run_d            = run_q;
+    acq_rem_d        = acq_rem_q;
+    win_rem_d        = win_rem_q;
+    field_rem_d      = field_rem_q;
+    field_full_d     = field_full_q;
+    field_ends_d     = field_ends_q;
+    field_near_end_d = field_near_end_q;
+    first_pending_d  = first_pending_q;
+    next_word_d      = next_word_q;
+    err_this_d       = err_this;
+    err_wait_d       = err_wait_q - ERR_WAIT_W'(err_wait_q != '0);
+    mask             = '0;
+    field_first      = 1'b0;
+    field_last       = 1'b0;
+    field_abort      = 1'b0;
+    qualified        = 1'b0;
+    found            = 1'b0;
+    timeout          = 1'b0;
+    sector_end       = 1'b0;
+    first_bit        = '0;
+    data_from_found  = 1'b0;
+    lane             = '0;
 
     // zone error during acquisition
     if (state_q == SYNC_ACQUIRE && err_this) begin
       cur        = SYNC_WAIT_GATE_LOW;
       err_this_d = 1'b0;
     end
+    after_qual = cur;
 
     if (p2_valid) begin
       // read start
@@ -221,25 +336,25 @@ module tcr_sync
         err_this_d = 1'b0;
         err_wait_d = '0;
         run_d      = '0;
-        acq_rem_d  = (cfg.acq_limit == '0) ? REM_W'(1) : cfg.acq_limit;
+        acq_rem_d  = acq_limit;
         cur        = SYNC_ACQUIRE;
       end
       next_word_d = word + 1'b1;
 
       // data field
       if (cur == SYNC_DATA) begin
-        mask            = (field_rem_q >= REM_W'(LANES)) ? '1 : below_lane(pos_t'(field_rem_q));
+        mask            = field_full_q ? '1 : below_lane(pos_t'(field_rem_q));
         field_first     = first_pending_q;
         first_pending_d = 1'b0;
         if ((mask & ~p2_gate) != '0) begin
           field_abort = 1'b1;
           cur         = SYNC_WAIT_GATE_LOW;
-        end else if (field_rem_q <= REM_W'(LANES)) begin
-          field_last = 1'b1;
-          sector_end = 1'b1;
-          start      = pos_t'(field_rem_q);
-          run_d      = '0;
-          acq_rem_d  = (cfg.acq_limit == '0) ? REM_W'(1) : cfg.acq_limit;
+        end else if (field_ends_q) begin
+          field_last     = 1'b1;
+          sector_end     = 1'b1;
+          from_field_end = 1'b1;
+          run_d          = '0;
+          acq_rem_d      = acq_limit;
           if (err_this) begin
             cur        = SYNC_WAIT_GATE_LOW;
             err_this_d = 1'b0;
@@ -248,76 +363,54 @@ module tcr_sync
             err_wait_d = B2B_ERR_CYCLES;
           end
         end else begin
-          field_rem_d = field_rem_q - REM_W'(LANES);
+          field_rem_d      = field_rem_q - REM_W'(LANES);
+          field_full_d     = field_rem_q >= REM_W'(2 * LANES);
+          field_ends_d     = field_rem_q <= REM_W'(2 * LANES);
+          field_near_end_d = field_rem_q <= REM_W'(B2B_ERR_BITS + LANES);
         end
       end
 
       // preamble qualification
       if (cur == SYNC_ACQUIRE) begin
-        open       = from_lane(start);
-        ok         = p2_rule & {LANES{p2_ready}} & open;
-        run_in     = run_d;
-        all_ok     = 1'b1;
-        trail      = '0;
-        qual_lanes = '0;
-        for (int i = 0; i < LANES; i++) begin
-          span = (POS_W + 1)'(i + 1) - (POS_W + 1)'(start);
-          all_ok = all_ok && (ok[i] || !open[i]);
-          trail = ok[i] ? trail + 1'b1 : '0;
-          run_lane = all_ok ? (RUN_W + 1)'(run_in) + (RUN_W + 1)'(span) : (RUN_W + 1)'(trail);
-          qual_lanes[i] = open[i] && p2_ready && (run_lane >= (RUN_W + 1)'(cfg.qual_len));
-        end
-        tmo_hit  = acq_rem_d <= REM_W'(LANES) - REM_W'(start);
-        tmo_lane = start + pos_t'(acq_rem_d) - 1'b1;
-        if (tmo_hit) begin
-          qual_lanes = qual_lanes & below_lane(tmo_lane + 1'b1);
-        end
-        if (qual_lanes != '0) begin
-          lane      = first_lane(qual_lanes);
+        acq = from_field_end ? acq_field_end : acq_word;
+        run_d = acq.run;
+        acq_rem_d = acq.rem;
+        if (acq.qualified) begin
           qualified = 1'b1;
-          start     = lane + 1'b1;
           win_rem_d = cfg.search_window;
           cur       = SYNC_SEARCH;
-        end else if (tmo_hit) begin
+          search    = '0;
+          for (int i = 0; i < LANES; i++) begin
+            search = search | (search_from[i+1] & {$bits(search_t) {acq.lane[i]}});
+          end
+        end else if (acq.timeout) begin
           timeout = 1'b1;
           cur     = SYNC_WAIT_GATE_LOW;
-        end else begin
-          run_d     = (run_lane > (RUN_W + 1)'({RUN_W{1'b1}})) ? '1 : run_lane[RUN_W-1:0];
-          acq_rem_d = acq_rem_d - (REM_W'(LANES) - REM_W'(start));
         end
       end
+      after_qual = cur;
 
       // mark search
       if (cur == SYNC_SEARCH) begin
-        tmo_hit = win_rem_d <= REM_W'(LANES) - REM_W'(start);
-        allowed = from_lane(start) & {LANES{p2_ready}};
-        if (tmo_hit) begin
-          allowed = allowed & below_lane(start + pos_t'(win_rem_d));
-        end
-        for (int i = 0; i < LANES; i++) begin
-          hit0[i] = allowed[i] && p2_dist[i] == 2'd0;
-          hit1[i] = allowed[i] && p2_dist[i] == 2'd1;
-          hit2[i] = allowed[i] && p2_dist[i] == 2'd2;
-        end
-        if ((hit0 | hit1 | hit2) != '0) begin
-          if (hit0 != '0) lane = first_lane(hit0);
-          else if (hit1 != '0) lane = first_lane(hit1);
-          else lane = first_lane(hit2);
+        win_rem_d = search.rem;
+        if (search.found) begin
+          lane            = search.lane;
           found           = 1'b1;
           data_from_found = 1'b1;
           cur             = SYNC_DATA;
-        end else if (tmo_hit) begin
+        end else if (search.timeout) begin
           timeout = 1'b1;
           cur     = SYNC_WAIT_GATE_LOW;
-        end else begin
-          win_rem_d = win_rem_d - (REM_W'(LANES) - REM_W'(start));
         end
       end
 
       // field bits after the mark
       if (data_from_found) begin
-        first_bit   = (lane == pos_t'(LANES - 1)) ? {next_word_d, LANE_W'(0)} : {word, lane[LANE_W-1:0] + 1'b1};
+        first_bit        = (lane == pos_t'(LANES - 1)) ? {next_word_d, LANE_W'(0)} : {word, lane[LANE_W-1:0] + 1'b1};
         field_rem_d = REM_W'(FIELD_BITS) - (REM_W'(LANES - 1) - REM_W'(lane));
+        field_full_d = 1'b1;
+        field_ends_d = 1'b0;
+        field_near_end_d = 1'b0;
         if (lane == pos_t'(LANES - 1)) begin
           first_pending_d = 1'b1;
         end else begin
@@ -341,33 +434,41 @@ module tcr_sync
       end
     end
 
+    // Only the read end leaves ACQUIRE after the qualification step, so the
+    // wait count does not have to wait for the search.
     state_d = cur;
-    if (cur != SYNC_ACQUIRE) begin
+    if (after_qual != SYNC_ACQUIRE || (p2_valid && p2_read_end)) begin
       err_wait_d = '0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q         <= SYNC_IDLE;
-      run_q           <= '0;
-      acq_rem_q       <= '0;
-      win_rem_q       <= '0;
-      field_rem_q     <= '0;
-      first_pending_q <= 1'b0;
-      next_word_q     <= '0;
-      err_this_q      <= 1'b0;
-      err_wait_q      <= '0;
+      state_q          <= SYNC_IDLE;
+      run_q            <= '0;
+      acq_rem_q        <= '0;
+      win_rem_q        <= '0;
+      field_rem_q      <= '0;
+      first_pending_q  <= 1'b0;
+      next_word_q      <= '0;
+      err_this_q       <= 1'b0;
+      err_wait_q       <= '0;
+      field_full_q     <= 1'b0;
+      field_ends_q     <= 1'b1;
+      field_near_end_q <= 1'b1;
     end else begin
-      state_q         <= state_d;
-      run_q           <= run_d;
-      acq_rem_q       <= acq_rem_d;
-      win_rem_q       <= win_rem_d;
-      field_rem_q     <= field_rem_d;
-      first_pending_q <= first_pending_d;
-      next_word_q     <= next_word_d;
-      err_this_q      <= err_this_d;
-      err_wait_q      <= err_wait_d;
+      state_q          <= state_d;
+      run_q            <= run_d;
+      acq_rem_q        <= acq_rem_d;
+      win_rem_q        <= win_rem_d;
+      field_rem_q      <= field_rem_d;
+      first_pending_q  <= first_pending_d;
+      next_word_q      <= next_word_d;
+      err_this_q       <= err_this_d;
+      err_wait_q       <= err_wait_d;
+      field_full_q     <= field_full_d;
+      field_ends_q     <= field_ends_d;
+      field_near_end_q <= field_near_end_d;
     end
   end
 

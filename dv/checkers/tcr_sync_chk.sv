@@ -1,7 +1,9 @@
 // Invariants of sync and framing, bound into tcr_sync.
 module tcr_sync_chk
   import tcr_pkg::*;
-(
+#(
+    parameter int unsigned B2B_ERR_BITS = 512
+) (
     input logic                        clk,
     input logic                        rst_n,
     input logic                        in_valid,
@@ -9,6 +11,9 @@ module tcr_sync_chk
     input logic                        word_read_start,
     input sync_state_e                 state_q,
     input logic        [         15:0] field_rem_q,
+    input logic                        field_full_q,
+    input logic                        field_ends_q,
+    input logic                        field_near_end_q,
     input logic                        found,
     input logic                        qualified,
     input logic                        out_valid,
@@ -135,6 +140,12 @@ module tcr_sync_chk
       state_q == SYNC_DATA |-> field_rem_q > '0 && field_rem_q <= 16'(FIELD_BITS))
   else $error("field counter out of range");
 
+  field_flags_agree :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      field_full_q == (field_rem_q >= 16'(LANES)) && field_ends_q == (field_rem_q <= 16'(LANES))
+      && field_near_end_q == (field_rem_q <= 16'(B2B_ERR_BITS)))
+  else $error("field flags do not match the field counter");
+
   read_start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       word_valid && word_read_start |-> state_q == SYNC_IDLE)
@@ -142,26 +153,31 @@ module tcr_sync_chk
 
 endmodule
 
-bind tcr_sync tcr_sync_chk u_sync_chk (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .in_valid       (in.valid),
-    .word_valid     (p2_valid),
-    .word_read_start(p2_read_start),
-    .state_q        (state_q),
-    .field_rem_q    (field_rem_q),
-    .found          (found),
-    .qualified      (qualified),
-    .out_valid      (out.valid),
-    .out_mask       (out.data_mask),
-    .out_first      (out.field_first),
-    .out_last       (out.field_last),
-    .out_abort      (out.field_abort),
-    .evt_found      (evt.sync_found),
-    .evt_timeout    (evt.sync_timeout),
-    .evt_sector_end (evt.sector_end),
-    .evt_abort      (evt.abort),
-    .evt_sync_pos   (evt.sync_pos),
-    .pos_found      (syncpos.found),
-    .pos_first_bit  (syncpos.first_bit)
+bind tcr_sync tcr_sync_chk #(
+    .B2B_ERR_BITS(B2B_ERR_BITS)
+) u_sync_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .in_valid        (in.valid),
+    .word_valid      (p2_valid),
+    .word_read_start (p2_read_start),
+    .state_q         (state_q),
+    .field_rem_q     (field_rem_q),
+    .field_full_q    (field_full_q),
+    .field_ends_q    (field_ends_q),
+    .field_near_end_q(field_near_end_q),
+    .found           (found),
+    .qualified       (qualified),
+    .out_valid       (out.valid),
+    .out_mask        (out.data_mask),
+    .out_first       (out.field_first),
+    .out_last        (out.field_last),
+    .out_abort       (out.field_abort),
+    .evt_found       (evt.sync_found),
+    .evt_timeout     (evt.sync_timeout),
+    .evt_sector_end  (evt.sector_end),
+    .evt_abort       (evt.abort),
+    .evt_sync_pos    (evt.sync_pos),
+    .pos_found       (syncpos.found),
+    .pos_first_bit   (syncpos.first_bit)
 );
