@@ -65,6 +65,7 @@ module tcr_regs_zone
   logic [     APB_DATA_W-1:0] apb_rdata_q;
 
   logic                       snap_wait_q;  // valid request not yet started
+  logic                       snap_copy_q;  // zone was pending in the request cycle
   logic [         ZONE_W-1:0] snap_zone_q;
   logic                       snap_ready_q;
   logic                       snap_error_q;
@@ -146,7 +147,7 @@ module tcr_regs_zone
         OP_IDLE: begin
           step_q <= '0;
           if (snap_start) begin
-            op_q         <= pending_q[snap_zone_q] ? OP_COPY : OP_SNAP;
+            op_q         <= snap_copy_q ? OP_COPY : OP_SNAP;
             op_zone_q    <= snap_zone_q;
             op_capture_q <= 1'b1;
           end else if (copy_start) begin
@@ -314,6 +315,7 @@ module tcr_regs_zone
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       snap_wait_q  <= 1'b0;
+      snap_copy_q  <= 1'b0;
       snap_zone_q  <= '0;
       snap_ready_q <= 1'b0;
       snap_error_q <= 1'b0;
@@ -321,8 +323,10 @@ module tcr_regs_zone
       use_zone_q   <= '0;
     end else begin
       snap_error_q <= snap.req && !zone_valid[zone_sel];
+      // A commit completing in the request cycle is left for a later snapshot.
       if (snap.req) begin
         snap_wait_q  <= request_valid;
+        snap_copy_q  <= pending_q[zone_sel];
         snap_zone_q  <= zone_sel;
         snap_ready_q <= 1'b0;
       end else begin
