@@ -1,9 +1,10 @@
-// Rate-4/5 decoding, EDC block check and symbol assembly of the data field.
+// Rate-4/5 decoding, EDC block check, symbol assembly and erasure marking of the data field.
 module tcr_moddec
   import tcr_pkg::*;
 (
     input logic             clk,
     input logic             rst_n,
+          tcr_cfg_if.unit   cfg,
           tcr_frame_if.sink in,
           tcr_sym_if.source out
 );
@@ -17,11 +18,16 @@ module tcr_moddec
   localparam int unsigned BLOCK_BITS = BLOCK_NIBBLES * NIBBLE_W;
   localparam int unsigned CW_IDX_W = $clog2(BLOCK_NIBBLES + 1);
   localparam int unsigned HOLD_W = $clog2(BLOCK_SYMS + 1);
+  localparam int unsigned IL_W = $clog2(INTERLEAVES);
   localparam logic [SYM_IDX_W-1:0] LAST_SYM = SYM_IDX_W'(SECTOR_SYMS - 1);
-  localparam logic [REL_W-1:0] SCORE_HARD = '1;
 
   typedef logic [CW_W-1:0] cw_t;
   typedef logic [POS_W-1:0] pos_t;
+  typedef logic [REL_W-1:0] rel_t;
+
+  function automatic rel_t lower(input rel_t a, input rel_t b);
+    return (b < a) ? b : a;
+  endfunction
 
   // Nibble of a codeword sent MSB first. Bit 4 flags a word outside the code table.
   function automatic logic [NIBBLE_W:0] decode_word(input cw_t word);
@@ -51,6 +57,7 @@ module tcr_moddec
   logic              prev_level_q;
   logic [ LANES-1:0] nrzi;
   logic [ LANES-1:0] field_lanes;
+  rel_t [ LANES-1:0] field_rel;
   logic [LANE_W-1:0] low_lane;
   pos_t              lane_count;
   logic              in_field;
@@ -62,6 +69,9 @@ module tcr_moddec
     nrzi[0] = in.nrz[0] ^ prev_level_q;
     for (int i = 1; i < LANES; i++) begin
       nrzi[i] = in.nrz[i] ^ in.nrz[i-1];
+    end
+    for (int i = 0; i < LANES; i++) begin
+      field_rel[i] = field_lanes[i] ? in.rel[i] : '0;
     end
     low_lane   = '0;
     lane_count = '0;
@@ -78,6 +88,7 @@ module tcr_moddec
   logic             a1_abort;
   logic [LANES-1:0] a1_nrzi;
   logic [LANES-1:0] a1_nrz;
+  rel_t [LANES-1:0] a1_rel;
   pos_t             a1_count;
 
   always_ff @(posedge clk) begin
@@ -101,24 +112,50 @@ module tcr_moddec
   always_ff @(posedge clk) begin
     a1_nrzi <= (nrzi & field_lanes) >> low_lane;
     a1_nrz  <= (in.nrz & field_lanes) >> low_lane;
+    a1_rel  <= field_rel >> (REL_W * low_lane);
+  end
+
+  // ERASURE CONFIGURATION
+  // Sampled with the field's first word and held for the whole sector.
+  rel_t                   thr_edc_q;
+  rel_t                   thr_low_q;
+  logic [ERASE_CNT_W-1:0] cap_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      thr_edc_q <= '0;
+      thr_low_q <= '0;
+      cap_q     <= '0;
+    end else if (in.valid && in.field_first && !in.field_abort) begin
+      thr_edc_q <= cfg.erase_thr_edc;
+      thr_low_q <= cfg.erase_thr_low;
+      cap_q <= (cfg.erase_cap > ERASE_CNT_W'(ERASE_MAX)) ? ERASE_CNT_W'(ERASE_MAX) : cfg.erase_cap;
+    end
   end
 
   // CODEWORD ACCUMULATOR
   // Bit 0 is the earliest bit. Up to two codewords leave per word.
-  logic [ACC_W-1:0] acc_nrzi_q;
-  logic [ACC_W-1:0] acc_nrz_q;
-  logic [CNT_W-1:0] acc_count_q;
-  logic [ACC_W-1:0] joined_nrzi;
-  logic [ACC_W-1:0] joined_nrz;
-  logic [CNT_W-1:0] joined_count;
-  logic [CNT_W-1:0] kept;
-  logic [      1:0] words_out;
+  logic [      ACC_W-1:0] acc_nrzi_q;
+  logic [      ACC_W-1:0] acc_nrz_q;
+  rel_t [      ACC_W-1:0] acc_rel_q;
+  logic [      CNT_W-1:0] acc_count_q;
+  logic [      ACC_W-1:0] joined_nrzi;
+  logic [      ACC_W-1:0] joined_nrz;
+  rel_t [      ACC_W-1:0] joined_rel;
+  logic [      CNT_W-1:0] joined_count;
+  logic [      CNT_W-1:0] kept;
+  logic [            1:0] words_out;
+  rel_t [CW_PER_WORD-1:0] word_rel;
 
   always_comb begin
     logic [CNT_W-1:0] base;
+    rel_t             first_pair;
+    rel_t             second_pair;
+
     base         = a1_first ? '0 : acc_count_q;
     joined_nrzi  = (a1_first ? '0 : acc_nrzi_q) | (ACC_W'(a1_nrzi) << base);
     joined_nrz   = (a1_first ? '0 : acc_nrz_q) | (ACC_W'(a1_nrz) << base);
+    joined_rel   = (a1_first ? '0 : acc_rel_q) | ((REL_W * ACC_W)'(a1_rel) << (REL_W * base));
     joined_count = base + CNT_W'(a1_count);
     if (joined_count >= CNT_W'(2 * CW_W)) begin
       words_out = 2'd2;
@@ -130,11 +167,19 @@ module tcr_moddec
       words_out = 2'd0;
       kept      = joined_count;
     end
+
+    // codeword reliability
+    for (int w = 0; w < CW_PER_WORD; w++) begin
+      first_pair  = lower(joined_rel[CW_W*w], joined_rel[CW_W*w+1]);
+      second_pair = lower(joined_rel[CW_W*w+2], joined_rel[CW_W*w+3]);
+      word_rel[w] = lower(lower(first_pair, second_pair), joined_rel[CW_W*w+4]);
+    end
   end
 
   logic [CW_PER_WORD-1:0] c2_valid;
   cw_t  [CW_PER_WORD-1:0] c2_word;
   cw_t  [CW_PER_WORD-1:0] c2_nrz;
+  rel_t [CW_PER_WORD-1:0] c2_rel;
   logic                   c2_first;
   logic                   c2_abort;
 
@@ -162,17 +207,21 @@ module tcr_moddec
         2'd2: begin
           acc_nrzi_q <= joined_nrzi >> (2 * CW_W);
           acc_nrz_q  <= joined_nrz >> (2 * CW_W);
+          acc_rel_q  <= joined_rel >> (REL_W * 2 * CW_W);
         end
         2'd1: begin
           acc_nrzi_q <= joined_nrzi >> CW_W;
           acc_nrz_q  <= joined_nrz >> CW_W;
+          acc_rel_q  <= joined_rel >> (REL_W * CW_W);
         end
         default: begin
           acc_nrzi_q <= joined_nrzi;
           acc_nrz_q  <= joined_nrz;
+          acc_rel_q  <= joined_rel;
         end
       endcase
     end
+    c2_rel <= word_rel;
     for (int w = 0; w < CW_PER_WORD; w++) begin
       for (int b = 0; b < CW_W; b++) begin
         c2_word[w][CW_W-1-b] <= joined_nrzi[CW_W*w+b];
@@ -187,14 +236,17 @@ module tcr_moddec
   logic                     odd_par_q;
   logic [   BLOCK_BITS-1:0] fill_q;
   logic [BLOCK_NIBBLES-1:0] fill_bad_q;
+  rel_t [BLOCK_NIBBLES-1:0] fill_rel_q;
   logic [     CW_IDX_W-1:0] cw_idx_d;
   logic                     even_par_d;
   logic                     odd_par_d;
   logic [   BLOCK_BITS-1:0] fill_d;
   logic [BLOCK_NIBBLES-1:0] fill_bad_d;
+  rel_t [BLOCK_NIBBLES-1:0] fill_rel_d;
   logic                     load;
   logic [   BLOCK_BITS-1:0] load_data;
   logic [BLOCK_NIBBLES-1:0] load_bad;
+  rel_t [BLOCK_NIBBLES-1:0] load_rel;
   logic                     load_fail;
 
   always_comb begin
@@ -210,9 +262,11 @@ module tcr_moddec
     odd_par_d  = c2_first ? 1'b0 : odd_par_q;
     fill_d     = fill_q;
     fill_bad_d = fill_bad_q;
+    fill_rel_d = fill_rel_q;
     load       = 1'b0;
     load_data  = fill_q;
     load_bad   = fill_bad_q;
+    load_rel   = fill_rel_q;
     load_fail  = 1'b0;
 
     for (int w = 0; w < CW_PER_WORD; w++) begin
@@ -231,6 +285,7 @@ module tcr_moddec
           load       = 1'b1;
           load_data  = fill_d;
           load_bad   = fill_bad_d;
+          load_rel   = fill_rel_d;
           load_fail  = even_par_d || odd_par_d;
           even_par_d = 1'b0;
           odd_par_d  = 1'b0;
@@ -239,6 +294,7 @@ module tcr_moddec
           decoded    = decode_word(c2_word[w]);
           fill_d     = {fill_d[BLOCK_BITS-NIBBLE_W-1:0], decoded[NIBBLE_W-1:0]};
           fill_bad_d = {fill_bad_d[BLOCK_NIBBLES-2:0], decoded[NIBBLE_W]};
+          fill_rel_d = {fill_rel_d[BLOCK_NIBBLES-2:0], c2_rel[w]};
           cw_idx_d   = cw_idx_d + 1'b1;
         end
       end
@@ -264,18 +320,22 @@ module tcr_moddec
   always_ff @(posedge clk) begin
     fill_q     <= fill_d;
     fill_bad_q <= fill_bad_d;
+    fill_rel_q <= fill_rel_d;
   end
 
-  // CANDIDATE FLAGS
-  // Symbol j of a block takes block bits 10j to 10j + 9, so it meets nibbles
-  // 10j / 4 to (10j + 9) / 4 and any invalid word among them.
-  logic [BLOCK_SYMS-1:0] load_cand;
+  // SYMBOL SCORES
+  // Symbol j of a block takes block bits 10j to 10j + 9, so it meets the three
+  // codewords of nibbles 10j / 4 to (10j + 9) / 4.
+  logic [BLOCK_SYMS-1:0] load_invalid;
+  rel_t [BLOCK_SYMS-1:0] load_score;
 
   always_comb begin
     for (int j = 0; j < BLOCK_SYMS; j++) begin
-      load_cand[BLOCK_SYMS-1-j] = load_fail;
+      load_invalid[BLOCK_SYMS-1-j] = 1'b0;
+      load_score[BLOCK_SYMS-1-j]   = '1;
       for (int n = (SYM_W * j) / NIBBLE_W; n <= (SYM_W * j + SYM_W - 1) / NIBBLE_W; n++) begin
-        load_cand[BLOCK_SYMS-1-j] = load_cand[BLOCK_SYMS-1-j] | load_bad[BLOCK_NIBBLES-1-n];
+        load_invalid[BLOCK_SYMS-1-j] = load_invalid[BLOCK_SYMS-1-j] | load_bad[BLOCK_NIBBLES-1-n];
+        load_score[BLOCK_SYMS-1-j] = lower(load_score[BLOCK_SYMS-1-j], load_rel[BLOCK_NIBBLES-1-n]);
       end
     end
   end
@@ -284,12 +344,19 @@ module tcr_moddec
   // One block is held while the next one fills. A block takes at least 25
   // words, so the 16 releases always end before the next load.
   logic [BLOCK_BITS-1:0] hold_data_q;
-  logic [BLOCK_SYMS-1:0] hold_cand_q;
+  logic [BLOCK_SYMS-1:0] hold_invalid_q;
+  rel_t [BLOCK_SYMS-1:0] hold_score_q;
+  logic                  hold_fail_q;
   logic [    HOLD_W-1:0] hold_count_q;
   logic [ SYM_IDX_W-1:0] sym_idx_q;
   logic                  release_sym;
+  rel_t                  release_score;
+  logic                  release_cand;
 
   assign release_sym = hold_count_q != '0;
+  assign release_score = hold_score_q[BLOCK_SYMS-1];
+  assign release_cand  = hold_invalid_q[BLOCK_SYMS-1] || release_score <= thr_low_q
+      || (hold_fail_q && release_score <= thr_edc_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -312,11 +379,14 @@ module tcr_moddec
 
   always_ff @(posedge clk) begin
     if (load) begin
-      hold_data_q <= load_data;
-      hold_cand_q <= load_cand;
+      hold_data_q    <= load_data;
+      hold_invalid_q <= load_invalid;
+      hold_score_q   <= load_score;
+      hold_fail_q    <= load_fail;
     end else if (release_sym) begin
-      hold_data_q <= hold_data_q << SYM_W;
-      hold_cand_q <= hold_cand_q << 1;
+      hold_data_q    <= hold_data_q << SYM_W;
+      hold_invalid_q <= hold_invalid_q << 1;
+      hold_score_q   <= hold_score_q << REL_W;
     end
   end
 
@@ -324,6 +394,7 @@ module tcr_moddec
   logic                 sym_valid_q;
   logic [    SYM_W-1:0] sym_value_q;
   logic [SYM_IDX_W-1:0] sym_index_q;
+  rel_t                 sym_score_q;
   logic                 sym_cand_q;
   logic                 sector_done_q;
   logic                 sector_abort_q;
@@ -343,17 +414,40 @@ module tcr_moddec
   always_ff @(posedge clk) begin
     sym_value_q <= hold_data_q[BLOCK_BITS-1-:SYM_W];
     sym_index_q <= sym_idx_q;
-    sym_cand_q  <= hold_cand_q[BLOCK_SYMS-1];
+    sym_score_q <= release_score;
+    sym_cand_q  <= release_cand;
+  end
+
+  // ERASURE LISTS
+  // A list takes the symbols of its interleave as they leave on the symbol
+  // bus, so the last one is in place when sector_done rises.
+  logic                   list_clear;
+  logic [INTERLEAVES-1:0] list_offer;
+
+  assign list_clear = c2_first || c2_abort;
+
+  for (genvar il = 0; il < INTERLEAVES; il++) begin : g_list
+    assign list_offer[il] = out.sym_valid && out.sym_cand && out.sym_index[IL_W-1:0] == IL_W'(il);
+
+    tcr_moddec_erase u_list (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .clear      (list_clear),
+        .cap        (cap_q),
+        .offer      (list_offer[il]),
+        .offer_score(out.sym_score),
+        .offer_pos  (out.sym_index[SYM_IDX_W-1:IL_W]),
+        .count      (out.erase_count[il]),
+        .pos        (out.erase_pos[il])
+    );
   end
 
   assign out.sym_valid    = sym_valid_q;
   assign out.sym_value    = sym_value_q;
   assign out.sym_index    = sym_index_q;
-  assign out.sym_score    = SCORE_HARD;
+  assign out.sym_score    = sym_score_q;
   assign out.sym_cand     = sym_cand_q;
   assign out.sector_done  = sector_done_q;
   assign out.sector_abort = sector_abort_q;
-  assign out.erase_count  = '0;
-  assign out.erase_pos    = '0;
 
 endmodule

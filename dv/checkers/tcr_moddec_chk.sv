@@ -2,25 +2,31 @@
 module tcr_moddec_chk
   import tcr_pkg::*;
 (
-    input logic                                                  clk,
-    input logic                                                  rst_n,
-    input logic                                                  in_valid,
-    input logic                                                  in_first,
-    input logic                                                  in_last,
-    input logic                                                  in_abort,
-    input logic [       $clog2(CW_W+LANES)-1:0]                  acc_count_q,
-    input logic [$clog2(EDC_BLOCK_WORDS+1)-1:0]                  cw_idx_q,
-    input logic                                                  load,
-    input logic [     $clog2(BLOCK_SYMS+1)-1:0]                  hold_count_q,
-    input logic                                                  sym_valid,
-    input logic [                SYM_IDX_W-1:0]                  sym_index,
-    input logic [                    REL_W-1:0]                  sym_score,
-    input logic                                                  sector_done,
-    input logic                                                  sector_abort,
-    input logic [              INTERLEAVES-1:0][ERASE_CNT_W-1:0] erase_count
+    input logic                                                                clk,
+    input logic                                                                rst_n,
+    input logic                                                                in_valid,
+    input logic                                                                in_first,
+    input logic                                                                in_last,
+    input logic                                                                in_abort,
+    input logic [       $clog2(CW_W+LANES)-1:0]                                acc_count_q,
+    input logic [$clog2(EDC_BLOCK_WORDS+1)-1:0]                                cw_idx_q,
+    input logic                                                                load,
+    input logic [     $clog2(BLOCK_SYMS+1)-1:0]                                hold_count_q,
+    input logic                                                                sym_valid,
+    input logic [                SYM_IDX_W-1:0]                                sym_index,
+    input logic [                    REL_W-1:0]                                sym_score,
+    input logic                                                                sym_cand,
+    input logic                                                                sector_done,
+    input logic                                                                sector_abort,
+    input logic [              INTERLEAVES-1:0][ERASE_CNT_W-1:0]               erase_count,
+    input logic [              INTERLEAVES-1:0][  ERASE_MAX-1:0][RS_POS_W-1:0] erase_pos,
+    input logic [              ERASE_CNT_W-1:0]                                cap,
+    input logic                                                                list_clear
 );
 
   localparam int unsigned DONE_LIMIT = 40;
+  localparam int unsigned IL_W = $clog2(INTERLEAVES);
+  localparam int unsigned SPACING = INTERLEAVES - 1;  // idle cycles of a list after an offer
 
   // SECTOR TRACKING
   logic                 active_q;
@@ -70,10 +76,6 @@ module tcr_moddec_chk
       sym_valid |-> sym_index < SYM_IDX_W'(SECTOR_SYMS))
   else $error("symbol index out of range");
 
-  hard_score :
-  assert property (@(posedge clk) disable iff (!rst_n) sym_valid |-> sym_score == '1)
-  else $error("symbol score not 15");
-
   // SECTOR END
   sector_symbols :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -97,9 +99,156 @@ module tcr_moddec_chk
   assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_abort |-> ##[1:4] sector_abort)
   else $error("field abort without sector abort");
 
-  empty_lists :
-  assert property (@(posedge clk) disable iff (!rst_n) sector_done |-> erase_count == '0)
-  else $error("erasure list not empty");
+  // OFFERED SYMBOLS
+  // Score and candidate flag of every symbol of the current sector, as offered.
+  logic [REL_W-1:0] score_seen[SECTOR_SYMS];
+  logic             cand_seen [SECTOR_SYMS];
+
+  always_ff @(posedge clk) begin
+    if (in_valid && in_first) begin
+      for (int p = 0; p < SECTOR_SYMS; p++) begin
+        cand_seen[p] <= 1'b0;
+      end
+    end else if (sym_valid && sym_index < SYM_IDX_W'(SECTOR_SYMS)) begin
+      score_seen[sym_index] <= sym_score;
+      cand_seen[sym_index]  <= sym_cand;
+    end
+  end
+
+  function automatic int unsigned symbol_of(input int unsigned interleave,
+                                            input logic [RS_POS_W-1:0] index);
+    return INTERLEAVES * int'(index) + interleave;
+  endfunction
+
+  // LIST CHANGES
+  // The previous cycle's lists, and what an offer with room must append.
+  logic [INTERLEAVES-1:0][ERASE_CNT_W-1:0]               prev_count;
+  logic [INTERLEAVES-1:0][  ERASE_MAX-1:0][RS_POS_W-1:0] prev_pos;
+  logic [INTERLEAVES-1:0]                                prev_offer;
+  logic [INTERLEAVES-1:0]                                prev_clear;
+  logic [INTERLEAVES-1:0]                                expect_append;
+  logic [INTERLEAVES-1:0][ERASE_CNT_W-1:0]               expect_slot;
+  logic [INTERLEAVES-1:0][   RS_POS_W-1:0]               expect_pos;
+  logic [INTERLEAVES-1:0]                                offer;
+
+  always_comb begin
+    for (int i = 0; i < INTERLEAVES; i++) begin
+      offer[i] = sym_valid && sym_cand && sym_index[IL_W-1:0] == IL_W'(i);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prev_offer    <= '0;
+      prev_clear    <= '0;
+      expect_append <= '0;
+    end else begin
+      for (int i = 0; i < INTERLEAVES; i++) begin
+        prev_offer[i]    <= offer[i];
+        prev_clear[i]    <= list_clear;
+        expect_append[i] <= offer[i] && !list_clear && erase_count[i] < cap;
+      end
+    end
+    prev_count <= erase_count;
+    prev_pos   <= erase_pos;
+    for (int i = 0; i < INTERLEAVES; i++) begin
+      expect_slot[i] <= erase_count[i];
+      expect_pos[i]  <= sym_index[SYM_IDX_W-1:IL_W];
+    end
+  end
+
+  // Slots whose entry is new in this cycle, and what is wrong with them
+  logic [INTERLEAVES-1:0] changed;
+  logic [INTERLEAVES-1:0] changed_twice;
+  logic [INTERLEAVES-1:0] duplicate;
+  logic [INTERLEAVES-1:0] not_candidate;
+  logic [INTERLEAVES-1:0] not_lower;
+
+  always_comb begin
+    logic [REL_W-1:0] new_score;
+    logic [REL_W-1:0] old_score;
+
+    changed       = '0;
+    changed_twice = '0;
+    duplicate     = '0;
+    not_candidate = '0;
+    not_lower     = '0;
+    for (int i = 0; i < INTERLEAVES; i++) begin
+      if (!prev_clear[i] && (erase_count[i] != prev_count[i] || erase_pos[i] != prev_pos[i])) begin
+        for (int k = 0; k < int'(erase_count[i]); k++) begin
+          if (k >= int'(prev_count[i]) || erase_pos[i][k] != prev_pos[i][k]) begin
+            changed_twice[i] = changed[i];
+            changed[i]       = 1'b1;
+            new_score        = score_seen[symbol_of(i, erase_pos[i][k])];
+            old_score        = score_seen[symbol_of(i, prev_pos[i][k])];
+            if (!cand_seen[symbol_of(i, erase_pos[i][k])]) begin
+              not_candidate[i] = 1'b1;
+            end
+            if (k < int'(prev_count[i]) && new_score >= old_score) begin
+              not_lower[i] = 1'b1;
+            end
+            for (int l = 0; l < int'(erase_count[i]); l++) begin
+              if (l != k && erase_pos[i][l] == erase_pos[i][k]) begin
+                duplicate[i] = 1'b1;
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ERASURE LISTS
+  for (genvar i = 0; i < INTERLEAVES; i++) begin : g_list
+    list_within_max :
+    assert property (@(posedge clk) disable iff (!rst_n) erase_count[i] <= ERASE_CNT_W'(ERASE_MAX))
+    else $error("interleave %0d list holds %0d entries", i, erase_count[i]);
+
+    // The cap changes with the first word, two cycles before the lists clear.
+    list_within_cap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sym_valid || sector_done |-> erase_count[i] <= cap)
+    else $error("interleave %0d list holds %0d entries, cap %0d", i, erase_count[i], cap);
+
+    list_cleared :
+    assert property (@(posedge clk) disable iff (!rst_n) list_clear |=> erase_count[i] == '0)
+    else $error("interleave %0d list not cleared", i);
+
+    list_change_after_offer :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        changed[i] |-> prev_offer[i] && !changed_twice[i])
+    else $error("interleave %0d list changed without an offer", i);
+
+    list_no_shrink :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !prev_clear[i] |-> erase_count[i] >= prev_count[i])
+    else $error("interleave %0d list shrank", i);
+
+    entries_distinct :
+    assert property (@(posedge clk) disable iff (!rst_n) !duplicate[i])
+    else $error("interleave %0d list holds an index twice", i);
+
+    entries_candidates :
+    assert property (@(posedge clk) disable iff (!rst_n) !not_candidate[i])
+    else $error("interleave %0d list took a symbol that is not a candidate", i);
+
+    replace_strictly_lower :
+    assert property (@(posedge clk) disable iff (!rst_n) !not_lower[i])
+    else $error("interleave %0d entry replaced by a score that is not lower", i);
+
+    candidate_kept_with_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        expect_append[i] |-> erase_count[i] == expect_slot[i] + 1'b1
+        && erase_pos[i][expect_slot[i]] == expect_pos[i])
+    else $error("interleave %0d candidate lost while the list had room", i);
+
+    // The worst-entry search needs three idle cycles after an update.
+    offer_spacing :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sym_valid && sym_index[IL_W-1:0] == IL_W'(i)
+        |=> !(sym_valid && sym_index[IL_W-1:0] == IL_W'(i)) [* SPACING])
+    else $error("interleave %0d offered twice within %0d cycles", i, INTERLEAVES);
+  end
 
   // DECODER STATE
   accumulator_bound :
@@ -139,7 +288,11 @@ bind tcr_moddec tcr_moddec_chk u_moddec_chk (
     .sym_valid   (out.sym_valid),
     .sym_index   (out.sym_index),
     .sym_score   (out.sym_score),
+    .sym_cand    (out.sym_cand),
     .sector_done (out.sector_done),
     .sector_abort(out.sector_abort),
-    .erase_count (out.erase_count)
+    .erase_count (out.erase_count),
+    .erase_pos   (out.erase_pos),
+    .cap         (cap_q),
+    .list_clear  (list_clear)
 );
