@@ -321,31 +321,209 @@ last tap of bit k is sample n + 4. The cycle in which the ADC word holding that
 sample is on the port is the bit's last-tap cycle, c(k) = r + 20 +
 ⌊(n + 4) / 8⌋.
 
-ω must lie between 1 and 8/7 (exclusive), so every cycle yields seven or eight
-bits, and the outermost zone's ω, about 1.005, lies well inside. The timing loop
-and zero-phase start are not built yet: in this release φ_0 and ω are fixed for
-the whole read.
+ω must lie between 1 and 8/7 (exclusive), and the outermost zone's ω, about
+1.005, lies well inside. The formula above holds with the positions that the
+timing loop sets. With the loop off or frozen from the read start, the
+positions are p_k = φ_0 + k·ω for the whole read, as before.
 
-Rules for the timing loop
-~~~~~~~~~~~~~~~~~~~~~~~~~
+Timing loop
+~~~~~~~~~~~
 
-The timing loop is not built yet. When it is, these rules bind it:
+ADC word m of a read is the word on the port in cycle r + 20 + m, and group m
+is the set of bits whose last tap lies in it, so c(k) = r + 20 + m for every
+bit k of group m. A(v) denotes the ADC word that holds the last tap of bit
+8v + 7, the last bit of word v.
 
-- The step from one bit to the next, integrator and proportional correction
-  together, is clamped to at least 1 and less than 8/7 ADC samples, so that no
-  cycle can hold a ninth bit or fewer than seven. Clamping the integrator alone
-  is not enough, because a proportional correction can add a ninth bit.
-- A zero-phase start moves the NCO only forward, by less than one bit, so no
-  bit is emitted twice.
-- After every sector start, back-to-back starts included, the timing, gain and
-  DC loops hold until the 2T preamble is detected in the samples. The
-  zero-phase start then runs again. A back-to-back start keeps the loop's
-  frequency but not its phase, because the next sector may have been written at
-  another time.
-- The gain, DC and LMS errors and the tracking phase detector use the full
-  response ``resp`` g0 to g4 of the zone, applied to the detector's decisions
-  delayed to line up with the samples, and never the ternary slicer alone. The
-  slicer's levels (-2, 0, +2 units) hold only on the preamble.
+The loop acts once per ADC word. All quantities are integers; ⌊x / 2^s⌋ is an
+arithmetic shift, which rounds toward minus infinity.
+
+Positions
+   p_0 = φ_0 at a read start. For a bit k of group m, p_(k+1) = p_k + σ_m,
+   except for the last bit of the group, where p_(k+1) = p_k + σ_m + Z_m. σ_m
+   is the step and Z_m ≥ 0 the kick of ADC word m, both in Q2.24. Every step
+   of a group, the last one with its kick included, lies between 2^24 and
+   S_MAX = 19,173,961, the largest Q2.24 value below 8/7, so every cycle yields
+   seven or eight bits.
+
+Step
+   σ_m = clamp(⌊I_(m-2) / 2^16⌋ + P_m, 2^24, S_MAX), where P_m is the
+   proportional term of ADC word m (zero in a word without an error) and
+   I_(m-2) the integrator two ADC words before.
+
+Integrator
+   I is unsigned Q2.40. At a read start I = ω·2^16 for every ADC word before
+   word 0, and a back-to-back sector start keeps it. In ADC word m,
+   I_m = clamp(I_(m-1) + ΔI_m, I_lo, I_hi), with
+   I_lo = max(2^40, ω·2^16 - ω·2^8) and
+   I_hi = min((S_MAX + 1)·2^16 - 1, ω·2^16 + ω·2^8), ω being the read's omega
+   field. The window of ±1/256 covers the ±2,000 ppm to be tracked twice over.
+
+Error terms
+   An error E applied in ADC word m gives P_m = ⌊E·2^12 / 2^kp⌋ and
+   ΔI_m = ⌊E·2^20 / 2^ki⌋, with the shifts of the error's kind (``kp_acq``
+   and ``ki_acq`` for acquisition, ``kp_trk`` and ``ki_trk`` for tracking). A
+   shift of zero makes its term zero. At most one error falls in an ADC word.
+   The loop fields are taken from the read start's snapshot and kept for every
+   sector of the read, like ω.
+
+Loop off
+   With ``kp_acq`` = 0 in the read start's snapshot the loop is off for the
+   read: every ADC word is treated as frozen.
+
+2T detection
+^^^^^^^^^^^^
+
+Detection works on the interpolator output y_k (y_k = 0 for k < 0). For word w,
+with k = 8w + i and sums over i = 0 to 7:
+
+- C_w = y_8w - y_(8w+2) + y_(8w+4) - y_(8w+6) and
+  S_w = y_(8w+1) - y_(8w+3) + y_(8w+5) - y_(8w+7);
+- M_w = |C_w| + |S_w|;
+- N_w = Σ |y_k - y_(k-2)|;
+- R_w = Σ |y_k + y_(k-2) - y_(k-1) - y_(k-3)|.
+
+Word w is 2T-like if M_w ≥ 64, 5·M_w ≥ 2·N_w and 2·R_w ≤ N_w. The tests are
+ratios and N_w and R_w ignore DC, so gain and DC errors do not matter. After
+each sector start word w_s, the 2T preamble is detected at the first word
+w_d ≥ w_s + 3 for which words w_d - 3 to w_d are all 2T-like. There is one
+detection per sector.
+
+Zero-phase start
+^^^^^^^^^^^^^^^^
+
+The detection run gives the quarter-rate DFT X = Σ C_w and Y = -Σ S_w over
+words w_d - 3 to w_d, and the 2T phase is the angle of (X, Y). It is folded
+into the first quadrant as (u, v) with a rotation r:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - r
+     - u
+     - v
+   * - X > 0, Y ≥ 0
+     - 0
+     - X
+     - Y
+   * - X ≤ 0, Y > 0
+     - 1
+     - Y
+     - -X
+   * - X < 0, Y ≤ 0
+     - 2
+     - -X
+     - -Y
+   * - X ≥ 0, Y < 0
+     - 3
+     - -Y
+     - X
+
+With a = min(u, v) and b = max(u, v), q_1 is the number of i in 0 to 31 with
+1024·a ≥ T_i·b, where T_i = round(1024·tan((2i + 1)π/256)):
+
+   13, 38, 63, 88, 114, 139, 165, 191, 217, 243, 270, 297, 324, 352, 381, 410,
+   439, 469, 500, 531, 564, 597, 631, 666, 703, 740, 779, 820, 862, 905, 951, 999
+
+The angle in 64ths of a quarter turn is q = 64 - q_1 if v > u and q = q_1
+otherwise, and q = 0 if X = Y = 0. The jump is d = (64 - q) mod 64 in 64ths of
+a bit, J = ⌊d·ω / 64⌋ in Q2.24, and after it the 2T samples lie at pattern
+phase ρ = (r + 1) mod 4 if q ≠ 0 and ρ = r if q = 0. The jump moves every
+later bit forward by J, which is less than one bit.
+
+The jump starts in ADC word m_z = A(w_d) + 12:
+
+- In word m_z the proportional term is x = min(⌊J / 8⌋, S_MAX -
+  ⌊I_(m_z-2) / 2^16⌋) in place of any error, so every step of the group grows
+  by x.
+- Word m_z + 1 adds nothing.
+- From word m_z + 2 on, the rest R = J - c·x, c being the number of bits of
+  group m_z, goes out as kicks Z_m = min(R, S_MAX - ⌊I_(m-2) / 2^16⌋), each
+  taken off R. The jump ends in the word m_e whose kick leaves R at zero
+  (m_e = m_z + 2 if nothing is left).
+
+Errors that fall in words m_z to m_e are dropped. If the timing freeze bit is
+set in word m_z the jump is dropped, and that sector runs no acquisition.
+
+Acquisition
+^^^^^^^^^^^
+
+The acquisition phase detector works on a two-sample value of each bit that is
+exact for a sine at a quarter of the sample rate, which the 2T preamble is to
+within the rate offset. With n = ⌊p_k⌋ and f the top six fraction bits of p_k,
+
+   v_k = c_f·x[n] + c_(64-f)·x[n+1],  c_f = round(256·cos(πf / 128))
+
+   c_0 to c_64: 256, 256, 256, 255, 255, 254, 253, 252, 251, 250, 248, 247,
+   245, 243, 241, 239, 237, 234, 231, 229, 226, 223, 220, 216, 213, 209, 206,
+   202, 198, 194, 190, 185, 181, 177, 172, 167, 162, 157, 152, 147, 142, 137,
+   132, 126, 121, 115, 109, 104, 98, 92, 86, 80, 74, 68, 62, 56, 50, 44, 38,
+   31, 25, 19, 13, 6, 0
+
+The expected 2T pattern is e_k = +1 if (k + ρ) mod 4 = 0, e_k = -1 if it is 2,
+and e_k = 0 otherwise. Group m gives the Mueller-Muller error
+
+   E_m = Σ (v_k·e_(k-1) - v_(k-1)·e_k)
+
+over the bits k of the group, where bit k - 1 may lie in group m - 1. The group
+breaks the pattern if one of its bits has e_k = +1 and v_k ≤ 0, or e_k = -1 and
+v_k ≥ 0.
+
+Acquisition takes the groups m ≥ m_e + 2 whose first bit lies before bit 8·w_t
+(tracking below) and before the next sector start's first bit. It ends at the
+first group that breaks the pattern, which is the preamble's end, and that
+group's error is not used. The error of group m is applied in ADC word m + 4.
+Only the read's first sector uses ``ki_acq``. Back-to-back sectors take it as
+zero, because they keep the frequency that tracking refined, and acquire the
+phase alone.
+
+Tracking
+^^^^^^^^
+
+Tracking starts at word w_t = w_q + max(``track_delay``, 24), where w_q is the
+word that holds the qualification bit q (Sync and framing). Tracking words are
+the words w_t ≤ w < w_s' (w_s' the next sector start word) whose own and
+previous word's decisions are ready.
+
+The tracking detector uses the equalized samples z_k and the expected samples
+ẑ_k = Σ_(j=0..4) g_j·s(a_(k-j)), where a are the detector's decisions (taken as
+0 before a read's first decision), s(1) = +1, s(0) = -1, and g_j the ``resp``
+fields of the equalizer fields in use for word w. At a read start z_(-1) and
+ẑ_(-1) are 0. Word w gives
+
+   e_w = Σ_(i=0..7) (z_k·ẑ_(k-1) - z_(k-1)·ẑ_k),  k = 8w + i
+
+which is applied in ADC word A(w + 20) + 8, unless a sector starts in words
+w + 1 to w + 20. The loop thus holds from every sector start until its own
+acquisition.
+
+Freeze
+^^^^^^
+
+ADC word m is frozen if ``LOOP_CFG`` bit 0 is set in cycle r + 19 + m (set by
+an APB write completed in an earlier cycle) or the loop is off. In a frozen
+word P_m = 0, ΔI_m = 0, Z_m = 0, the errors falling in it are dropped, and an
+unfinished jump keeps its rest for the next word that is not frozen. Frozen
+from the read start, the loop keeps σ = ω and the positions of the open loop.
+
+.. list-table:: Feedback latencies
+   :header-rows: 1
+
+   * - Feedback
+     - From
+     - Applied in
+   * - Acquisition error
+     - Group m
+     - ADC word m + 4
+   * - Zero-phase jump
+     - Detection word w_d
+     - ADC words from A(w_d) + 12
+   * - Tracking error
+     - Word w
+     - ADC word A(w + 20) + 8
+   * - Equalizer gain, DC and LMS
+     - Word w
+     - Word w + 20
 
 Words and the read gate
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -443,7 +621,7 @@ four words to the active bank at once. Snapshots read only the active bank.
    * - ``kp_acq``, ``ki_acq``, ``kp_trk``, ``ki_trk``
      - 50, 55, 60, 65
      - 5 each
-     - Timing loop gain shifts (not used yet)
+     - Timing loop gain shifts; zero turns the term off, and ``kp_acq`` = 0 the loop
    * - ``eq_tap[t]``, t = 0..9
      - 70 + 10t
      - 10 each
@@ -463,11 +641,11 @@ four words to the active bank at once. Snapshots read only the active bank.
    * - ``lms_shift``, ``gain_shift``, ``dc_shift``
      - 196, 200, 204
      - 4 each
-     - Adaptation step shifts (not used yet)
+     - Adaptation step shifts; zero turns the loop off
    * - ``track_delay``
      - 208
      - 8
-     - Words from qualification to tracking (not used yet)
+     - Words from qualification to tracking, at least 24
    * - ``det_q[m][j]``, m, j = 0..2
      - 256 + 10(3m + j)
      - 10 each
@@ -506,9 +684,44 @@ Bit k's equalized sample is
 
 where y_{k-t} for k - t < 0 is 0. Samples before a back-to-back sector start are
 the previous bits of the read. The tentative decision of bit k is +1 if
-z_k > slice_thr, -1 if z_k < -slice_thr, and 0 otherwise. The taps, gain and DC
-offset are fixed for the sector in this release (the adaptive loops are not
-built yet).
+z_k > slice_thr, -1 if z_k < -slice_thr, and 0 otherwise. The taps, gain and DC offset of word k's equation are those in use for the
+word that holds bit k, as the adaptive loops below set them.
+
+Adaptive loops
+~~~~~~~~~~~~~~
+
+The equalizer keeps its taps, gain and DC offset in accumulators with 16 bits
+below each field's LSB: A_t (signed, 26 bits), G (unsigned, 26 bits) and D
+(signed, 24 bits). The values in use are ⌊A_t / 2^16⌋, ⌊G / 2^16⌋ and
+⌊D / 2^16⌋. On its change-over word a sector's snapshot loads
+A_t = ``eq_tap[t]``·2^16, G = ``eq_gain``·2^16 and D = ``eq_dc``·2^16, so every
+sector restarts from its zone.
+
+Word w whose own and previous word's decisions are ready gives, with
+e_k = z_k - ẑ_k (ẑ as in Tracking), y the equalizer's input samples, sums
+over k = 8w to 8w + 7, and sgn(0) = 0:
+
+- gain error E_g = Σ sgn(ẑ_k)·e_k;
+- DC error E_d = Σ e_k;
+- LMS sums S_t = Σ sgn(e_k)·sgn(y_(k-t)), t = 0 to 9.
+
+When word v enters, the result of word w = v - 20 updates the accumulators,
+and word v uses the updated values. The update is made only if:
+
+- the 2T preamble of the sector that contains word v was detected at w_d, and
+  w ≥ w_d + 4;
+- w is not before the change-over word in effect for word v;
+- the loop's freeze bit is clear in the cycle in which word v enters, and its
+  shift field is not zero;
+- for LMS, w lies in the data field of its sector, from word ⌈D/8⌉ + 4 to word
+  ⌊(D + 44,075)/8⌋ - 1, D being the sector's first data bit.
+
+The updates are A_t ← sat(A_t - S_t·2^(16 - ``lms_shift``)),
+G ← sat(G - ⌊E_g·2^16 / 2^``gain_shift``⌋) and
+D ← sat(D - ⌊E_d·2^16 / 2^``dc_shift``⌋), each saturated to its accumulator's
+range. On a change-over word the snapshot load replaces the update. Gain and
+DC run from the preamble on, LMS in the data field only, and all three hold
+from each sector start until its 2T detection.
 
 Detector
 --------
@@ -616,8 +829,7 @@ Nibbles form the symbols in disk order. Symbols reach the RS decoder at most one
 per cycle, each EDC block's 16 symbols after its parity word has been checked,
 in symbol order.
 
-Erasure marking is not built yet: the erasure lists are empty. Once built, it
-follows these rules.
+Erasure marking follows these rules.
 
 - A codeword's reliability is the lowest reliability of its five bits. A
   symbol's score is the lowest reliability of the codewords that carry any of
@@ -633,7 +845,10 @@ follows these rules.
   therefore keep the earlier symbols.
 - Pad symbols are treated like every other symbol.
 - The lists go to the RS decoder with the sector's last symbol and are cleared
-  at each sector start and on an abort.
+  at each sector start and on an abort. The order of the entries in a list is
+  not specified.
+- ``ERASE_CFG`` is taken once per sector, at its mark, and must only be
+  changed while no read is active.
 
 Reed-Solomon decoder and output
 -------------------------------
@@ -765,17 +980,37 @@ a read-only register with no other action is ignored without error.
      - ``ERASE_CFG``
      - RW
      - 0x2826
-     - [3:0] ``thr_edc``, [7:4] ``thr_low``, [13:8] ``cap`` (above 40 acts as 40); not used yet
+     - [3:0] ``thr_edc``, [7:4] ``thr_low``, [13:8] ``cap`` (above 40 acts as 40)
    * - 0x030
      - ``LOOP_CFG``
      - RW
      - 0x0
-     - [0] freeze timing, [1] freeze gain, [2] freeze DC, [3] freeze LMS; not used yet
+     - [0] freeze timing, [1] freeze gain, [2] freeze DC, [3] freeze LMS
    * - 0x040
      - ``SYNC_POS``
      - RO
      - 0x0
      - [26:0] D of the last mark found
+   * - 0x044
+     - ``LOOP_FREQ``
+     - RO
+     - 0x1000000
+     - [25:0] timing step integrator ⌊I / 2^16⌋, Q2.24
+   * - 0x048
+     - ``EQ_GAIN``
+     - RO
+     - 0x0
+     - [9:0] equalizer gain in use
+   * - 0x04C
+     - ``EQ_DC``
+     - RO
+     - 0x0
+     - [7:0] equalizer DC offset in use, two's complement
+   * - 0x050 to 0x074
+     - ``EQ_TAP``
+     - RO
+     - 0x0
+     - [9:0] tap t at 0x050 + 4t, two's complement
    * - 0x080
      - ``CNT_CORRECTED``
      - WC
@@ -829,6 +1064,10 @@ in which a sector's ``tlast`` beat is accepted, and sync timeouts, overruns and
 aborts at the edge that ends their event pulse, so a read in the next cycle
 returns it. Where a clearing write completes in the cycle of an update, the
 counter ends at the update's amount, so no event is lost.
+
+``LOOP_FREQ``, ``EQ_GAIN``, ``EQ_DC`` and ``EQ_TAP`` show the values in the
+cycle of the read access. The equalizer values change with every adapted word,
+so a set read during a read is coherent only with the loops frozen.
 
 ``EVT_STICKY`` bits are set at the edge that ends the event pulse. A W1C write
 that completes in the cycle of a new event leaves the bit set.

@@ -11,17 +11,24 @@ rtl/tcr_lastref_if.sv
 rtl/tcr_snap_if.sv
 rtl/tcr_cfg_if.sv
 rtl/tcr_evt_if.sv
+rtl/tcr_ted_if.sv
+rtl/tcr_adapt_if.sv
 rtl/tcr_ram_sp.sv
 rtl/tcr_itr_nco.sv
 rtl/tcr_itr_lane.sv
 rtl/tcr_itr_gearbox.sv
+rtl/tcr_itr_acq.sv
+rtl/tcr_itr_detect.sv
+rtl/tcr_itr_loop.sv
 rtl/tcr_itr.sv
+rtl/tcr_eq_adapt.sv
 rtl/tcr_eq.sv
 rtl/tcr_det_table.sv
 rtl/tcr_det_rel.sv
 rtl/tcr_det.sv
 rtl/tcr_sync_corr.sv
 rtl/tcr_sync.sv
+rtl/tcr_moddec_erase.sv
 rtl/tcr_moddec.sv
 rtl/tcr_rsdec_ctrl.sv
 rtl/tcr_rsdec_fill.sv

@@ -1,12 +1,17 @@
-// Ten-tap eight-lane equalizer with fixed gain, DC offset and a ternary slicer.
+// Ten-tap eight-lane equalizer with adaptive taps, gain and DC offset and a ternary slicer.
 module tcr_eq
   import tcr_pkg::*;
 (
-    input logic              clk,
-    input logic              rst_n,
-          tcr_snap_if.unit   snap,
-          tcr_sample_if.sink in,
-          tcr_eq_if.source   out
+    input logic               clk,
+    input logic               rst_n,
+          tcr_snap_if.unit    snap,
+          tcr_cfg_if.unit     cfg,
+          tcr_sample_if.sink  in,
+          tcr_det_if.sink     det,
+          tcr_syncpos_if.sink syncpos,
+          tcr_ted_if.eq       ted,
+          tcr_eq_if.source    out,
+          tcr_adapt_if.eq     adapt
 );
 
   localparam int unsigned HISTORY = EQ_TAPS - 1;  // samples kept from earlier words
@@ -21,9 +26,38 @@ module tcr_eq
   localparam logic signed [LEVEL_W-1:0] Z_MAX = LEVEL_W'((1 << (EQ_W - 1)) - 1);
   localparam logic signed [LEVEL_W-1:0] Z_MIN = -LEVEL_W'(1 << (EQ_W - 1));
 
+  // ADAPTATION
+  localparam int unsigned ACC_FRAC = 16;  // accumulator bits below each value's LSB
+  localparam int unsigned TAP_ACC_W = EQ_COEF_W + ACC_FRAC;
+  localparam int unsigned GAIN_ACC_W = EQ_GAIN_W + ACC_FRAC;
+  localparam int unsigned DC_ACC_W = EQ_DC_W + ACC_FRAC;
+  localparam int unsigned SIGN_SUM_W = $clog2(LANES) + 2;
+  localparam int unsigned LEVEL_SUM_W = RESP_W + 7;
+  localparam int unsigned STEP_W = LEVEL_SUM_W + ACC_FRAC;
+
+  typedef logic signed [TAP_ACC_W-1:0] tap_acc_t;
+  typedef logic signed [GAIN_ACC_W+1:0] gain_sum_t;
+  typedef logic signed [DC_ACC_W+1:0] dc_sum_t;
+  typedef logic signed [TAP_ACC_W+1:0] tap_sum_t;
+  typedef logic signed [STEP_W-1:0] step_t;
+
+  localparam tap_acc_t TAP_ACC_MAX = {1'b0, {(TAP_ACC_W - 1) {1'b1}}};
+  localparam tap_acc_t TAP_ACC_MIN = {1'b1, {(TAP_ACC_W - 1) {1'b0}}};
+  localparam logic [GAIN_ACC_W-1:0] GAIN_ACC_MAX = '1;
+  localparam logic signed [DC_ACC_W-1:0] DC_ACC_MAX = {1'b0, {(DC_ACC_W - 1) {1'b1}}};
+  localparam logic signed [DC_ACC_W-1:0] DC_ACC_MIN = {1'b1, {(DC_ACC_W - 1) {1'b0}}};
+
   function automatic logic signed [PRODUCT_W-1:0] tap_product(
       input logic signed [EQ_COEF_W-1:0] coef, input logic signed [SAMPLE_W-1:0] sample);
     return PRODUCT_W'(coef) * PRODUCT_W'(sample);
+  endfunction
+
+  // An error sum of one word, scaled to accumulator units by 2^(16 - shift).
+  function automatic step_t scaled_step(input logic signed [LEVEL_SUM_W-1:0] value,
+                                        input logic [ADAPT_SHIFT_W-1:0] shift);
+    step_t widened;
+    widened = step_t'(value) <<< ACC_FRAC;
+    return widened >>> shift;
   endfunction
 
   // CHANGE-OVER WORD
@@ -60,27 +94,183 @@ module tcr_eq
     end
   end
 
+  // FIELDS
+  // A step shift of zero turns its loop off.
+  logic [      SLICE_W-1:0]             slice_thr;
+  logic [ADAPT_SHIFT_W-1:0]             lms_shift;
+  logic [ADAPT_SHIFT_W-1:0]             gain_shift;
+  logic [ADAPT_SHIFT_W-1:0]             dc_shift;
+  logic [    RESP_TAPS-1:0][RESP_W-1:0] resp;
+  logic [TRACK_DELAY_W-1:0]             track_delay;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slice_thr   <= '0;
+      lms_shift   <= '0;
+      gain_shift  <= '0;
+      dc_shift    <= '0;
+      resp        <= '0;
+      track_delay <= '0;
+    end else if (load_fields) begin
+      slice_thr  <= snap.data[F_SLICE_THR+:SLICE_W];
+      lms_shift  <= snap.data[F_LMS_SHIFT+:ADAPT_SHIFT_W];
+      gain_shift <= snap.data[F_GAIN_SHIFT+:ADAPT_SHIFT_W];
+      dc_shift   <= snap.data[F_DC_SHIFT+:ADAPT_SHIFT_W];
+      for (int i = 0; i < RESP_TAPS; i++) begin
+        resp[i] <= snap.data[F_RESP+RESP_W*i+:RESP_W];
+      end
+      // The tracking delay is a timing field and stays with the read.
+      if (in.read_start) begin
+        track_delay <= snap.data[F_TRACK_DELAY+:TRACK_DELAY_W];
+      end
+    end
+  end
+
+  // LOOP ERRORS
+  logic                          apply_gain;
+  logic                          apply_dc;
+  logic                          apply_lms;
+  logic signed [LEVEL_SUM_W-1:0] gain_error;
+  logic signed [LEVEL_SUM_W-1:0] dc_error;
+  logic signed [ SIGN_SUM_W-1:0] lms_error  [EQ_TAPS];
+
+  tcr_eq_adapt u_adapt (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .in_valid       (in.valid),
+      .in_sample      (in.sample),
+      .in_read_start  (in.read_start),
+      .in_sector_start(in.sector_start),
+      .in_read_end    (in.read_end),
+      .in_change      (load_fields),
+      .out_valid      (out.valid),
+      .out_z          (out.z),
+      .out_read_start (out.read_start),
+      .resp           (resp),
+      .track_delay    (track_delay),
+      .freeze_gain    (cfg.freeze_gain || gain_shift == '0),
+      .freeze_dc      (cfg.freeze_dc || dc_shift == '0),
+      .freeze_lms     (cfg.freeze_lms || lms_shift == '0),
+      .det            (det),
+      .syncpos        (syncpos),
+      .ted            (ted),
+      .apply_gain     (apply_gain),
+      .apply_dc       (apply_dc),
+      .apply_lms      (apply_lms),
+      .gain_error     (gain_error),
+      .dc_error       (dc_error),
+      .lms_error      (lms_error)
+  );
+
+  // TAP, GAIN AND DC ACCUMULATORS
+  // Each entering word takes the update that falls due on it, or the snapshot on
+  // its change-over word, and uses the values that result.
+  tap_acc_t                     tap_acc_q     [EQ_TAPS];
+  tap_acc_t                     tap_acc_next  [EQ_TAPS];
+  logic        [GAIN_ACC_W-1:0] gain_acc_q;
+  logic        [GAIN_ACC_W-1:0] gain_acc_next;
+  logic signed [  DC_ACC_W-1:0] dc_acc_q;
+  logic signed [  DC_ACC_W-1:0] dc_acc_next;
+  logic signed [ EQ_COEF_W-1:0] tap           [EQ_TAPS];
+
+  always_comb begin
+    tap_sum_t  tap_sum;
+    gain_sum_t gain_sum;
+    dc_sum_t   dc_sum;
+    for (int t = 0; t < EQ_TAPS; t++) begin
+      tap_sum = tap_sum_t'(tap_acc_q[t]) - (tap_sum_t'(lms_error[t]) <<< (ACC_FRAC - int'(lms_shift)));
+      if (load_fields) begin
+        tap_acc_next[t] = tap_acc_t'($signed(snap.data[F_EQ_TAP+EQ_COEF_W*t+:EQ_COEF_W])) <<<
+            ACC_FRAC;
+      end else if (!apply_lms) begin
+        tap_acc_next[t] = tap_acc_q[t];
+      end else if (tap_sum > tap_sum_t'(TAP_ACC_MAX)) begin
+        tap_acc_next[t] = TAP_ACC_MAX;
+      end else if (tap_sum < tap_sum_t'(TAP_ACC_MIN)) begin
+        tap_acc_next[t] = TAP_ACC_MIN;
+      end else begin
+        tap_acc_next[t] = tap_acc_t'(tap_sum);
+      end
+    end
+
+    gain_sum = gain_sum_t'(gain_acc_q) - gain_sum_t'(scaled_step(gain_error, gain_shift));
+    if (load_fields) begin
+      gain_acc_next = GAIN_ACC_W'(snap.data[F_EQ_GAIN+:EQ_GAIN_W]) << ACC_FRAC;
+    end else if (!apply_gain) begin
+      gain_acc_next = gain_acc_q;
+    end else if (gain_sum > gain_sum_t'(GAIN_ACC_MAX)) begin
+      gain_acc_next = GAIN_ACC_MAX;
+    end else if (gain_sum < 0) begin
+      gain_acc_next = '0;
+    end else begin
+      gain_acc_next = GAIN_ACC_W'(gain_sum);
+    end
+
+    dc_sum = dc_sum_t'(dc_acc_q) - dc_sum_t'(scaled_step(dc_error, dc_shift));
+    if (load_fields) begin
+      dc_acc_next = DC_ACC_W'($signed(snap.data[F_EQ_DC+:EQ_DC_W])) <<< ACC_FRAC;
+    end else if (!apply_dc) begin
+      dc_acc_next = dc_acc_q;
+    end else if (dc_sum > dc_sum_t'(DC_ACC_MAX)) begin
+      dc_acc_next = DC_ACC_MAX;
+    end else if (dc_sum < dc_sum_t'(DC_ACC_MIN)) begin
+      dc_acc_next = DC_ACC_MIN;
+    end else begin
+      dc_acc_next = DC_ACC_W'(dc_sum);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < EQ_TAPS; t++) begin
+        tap_acc_q[t] <= '0;
+      end
+      gain_acc_q <= '0;
+      dc_acc_q   <= '0;
+    end else if (in.valid) begin
+      tap_acc_q  <= tap_acc_next;
+      gain_acc_q <= gain_acc_next;
+      dc_acc_q   <= dc_acc_next;
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < EQ_TAPS; t++) begin
+      tap[t] = tap_acc_q[t][TAP_ACC_W-1-:EQ_COEF_W];
+    end
+  end
+
+  // ADAPTED VALUES
+  always_comb begin
+    for (int t = 0; t < EQ_TAPS; t++) begin
+      adapt.tap[t] = tap[t];
+    end
+  end
+
+  assign adapt.gain = gain_acc_q[GAIN_ACC_W-1-:EQ_GAIN_W];
+  assign adapt.dc   = dc_acc_q[DC_ACC_W-1-:EQ_DC_W];
+
   // INPUT WORD AND HISTORY
-  logic                       s0_valid;
-  logic                       s0_load;
-  logic        [   LANES-1:0] s0_gate;
-  logic                       s0_read_start;
-  logic                       s0_sector_start;
-  logic                       s0_read_end;
-  logic signed [SAMPLE_W-1:0] s0_sample       [  LANES];
-  logic signed [SAMPLE_W-1:0] s0_history      [HISTORY];  // index 0 is the bit just before lane 0
+  logic                        s0_valid;
+  logic        [    LANES-1:0] s0_gate;
+  logic                        s0_read_start;
+  logic                        s0_sector_start;
+  logic                        s0_read_end;
+  logic        [EQ_GAIN_W-1:0] s0_gain;
+  logic signed [  EQ_DC_W-1:0] s0_dc;
+  logic        [  SLICE_W-1:0] s0_slice;
+  logic signed [ SAMPLE_W-1:0] s0_sample       [  LANES];
+  logic signed [ SAMPLE_W-1:0] s0_history      [HISTORY];  // index 0 is the bit just before lane 0
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s0_valid        <= 1'b0;
-      s0_load         <= 1'b0;
       s0_gate         <= '0;
       s0_read_start   <= 1'b0;
       s0_sector_start <= 1'b0;
       s0_read_end     <= 1'b0;
     end else begin
       s0_valid        <= in.valid;
-      s0_load         <= load_fields;
       s0_gate         <= in.gate;
       s0_read_start   <= in.read_start;
       s0_sector_start <= in.sector_start;
@@ -90,6 +280,9 @@ module tcr_eq
 
   always_ff @(posedge clk) begin
     if (in.valid) begin
+      s0_gain  <= gain_acc_next[GAIN_ACC_W-1-:EQ_GAIN_W];
+      s0_dc    <= dc_acc_next[DC_ACC_W-1-:EQ_DC_W];
+      s0_slice <= load_fields ? snap.data[F_SLICE_THR+:SLICE_W] : slice_thr;
       for (int lane = 0; lane < LANES; lane++) begin
         s0_sample[lane] <= $signed(in.sample[lane]);
       end
@@ -105,45 +298,17 @@ module tcr_eq
     end
   end
 
-  // FIELDS
-  // Every field is taken from the snapshot on the change-over word. Gain, offset and threshold
-  // then move into use as that word reaches their stage, so earlier words in the pipeline
-  // finish with the previous sector's values.
-  logic signed [EQ_COEF_W-1:0] tap        [EQ_TAPS];
-  logic        [EQ_GAIN_W-1:0] next_gain;
-  logic signed [  EQ_DC_W-1:0] next_dc;
-  logic        [  SLICE_W-1:0] next_slice;
-  logic        [EQ_GAIN_W-1:0] gain;
-  logic signed [  EQ_DC_W-1:0] dc_offset;
-  logic        [  SLICE_W-1:0] slice_thr;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int t = 0; t < EQ_TAPS; t++) begin
-        tap[t] <= '0;
-      end
-      next_gain  <= '0;
-      next_dc    <= '0;
-      next_slice <= '0;
-    end else if (load_fields) begin
-      for (int t = 0; t < EQ_TAPS; t++) begin
-        tap[t] <= $signed(snap.data[F_EQ_TAP+EQ_COEF_W*t+:EQ_COEF_W]);
-      end
-      next_gain  <= snap.data[F_EQ_GAIN+:EQ_GAIN_W];
-      next_dc    <= $signed(snap.data[F_EQ_DC+:EQ_DC_W]);
-      next_slice <= snap.data[F_SLICE_THR+:SLICE_W];
-    end
-  end
-
   // FIR
-  logic                    s1_valid;
-  logic                    s1_load;
-  logic        [LANES-1:0] s1_gate;
-  logic                    s1_read_start;
-  logic                    s1_sector_start;
-  logic                    s1_read_end;
-  logic signed [FIR_W-1:0] fir_sum         [LANES];
-  logic signed [FIR_W-1:0] s1_fir          [LANES];
+  logic                        s1_valid;
+  logic        [    LANES-1:0] s1_gate;
+  logic                        s1_read_start;
+  logic                        s1_sector_start;
+  logic                        s1_read_end;
+  logic        [EQ_GAIN_W-1:0] s1_gain;
+  logic signed [  EQ_DC_W-1:0] s1_dc;
+  logic        [  SLICE_W-1:0] s1_slice;
+  logic signed [    FIR_W-1:0] fir_sum         [LANES];
+  logic signed [    FIR_W-1:0] s1_fir          [LANES];
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -161,27 +326,24 @@ module tcr_eq
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       s1_valid        <= 1'b0;
-      s1_load         <= 1'b0;
       s1_gate         <= '0;
       s1_read_start   <= 1'b0;
       s1_sector_start <= 1'b0;
       s1_read_end     <= 1'b0;
-      gain            <= '0;
     end else begin
       s1_valid        <= s0_valid;
-      s1_load         <= s0_valid && s0_load;
       s1_gate         <= s0_gate;
       s1_read_start   <= s0_read_start;
       s1_sector_start <= s0_sector_start;
       s1_read_end     <= s0_read_end;
-      if (s0_valid && s0_load) begin
-        gain <= next_gain;
-      end
     end
   end
 
   always_ff @(posedge clk) begin
-    s1_fir <= fir_sum;
+    s1_fir   <= fir_sum;
+    s1_gain  <= s0_gain;
+    s1_dc    <= s0_dc;
+    s1_slice <= s0_slice;
   end
 
   // GAIN
@@ -190,6 +352,8 @@ module tcr_eq
   logic                       s2_read_start;
   logic                       s2_sector_start;
   logic                       s2_read_end;
+  logic signed [ EQ_DC_W-1:0] s2_dc;
+  logic        [ SLICE_W-1:0] s2_slice;
   logic signed [SCALED_W-1:0] s2_scaled       [LANES];
 
   always_ff @(posedge clk) begin
@@ -199,24 +363,20 @@ module tcr_eq
       s2_read_start   <= 1'b0;
       s2_sector_start <= 1'b0;
       s2_read_end     <= 1'b0;
-      dc_offset       <= '0;
-      slice_thr       <= '0;
     end else begin
       s2_valid        <= s1_valid;
       s2_gate         <= s1_gate;
       s2_read_start   <= s1_read_start;
       s2_sector_start <= s1_sector_start;
       s2_read_end     <= s1_read_end;
-      if (s1_valid && s1_load) begin
-        dc_offset <= next_dc;
-        slice_thr <= next_slice;
-      end
     end
   end
 
   always_ff @(posedge clk) begin
+    s2_dc    <= s1_dc;
+    s2_slice <= s1_slice;
     for (int lane = 0; lane < LANES; lane++) begin
-      s2_scaled[lane] <= SCALED_W'(s1_fir[lane]) * $signed(SCALED_W'(gain));
+      s2_scaled[lane] <= SCALED_W'(s1_fir[lane]) * $signed(SCALED_W'(s1_gain));
     end
   end
 
@@ -227,12 +387,12 @@ module tcr_eq
   logic signed [SLICE_CMP_W-1:0] slice_pos;
   logic signed [SLICE_CMP_W-1:0] slice_neg;
 
-  assign slice_pos = $signed({2'b00, slice_thr});
+  assign slice_pos = $signed({2'b00, s2_slice});
   assign slice_neg = -slice_pos;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      level[lane] = LEVEL_W'((s2_scaled[lane] + ROUND_HALF) >>> ROUND_SHIFT) + LEVEL_W'(dc_offset);
+      level[lane] = LEVEL_W'((s2_scaled[lane] + ROUND_HALF) >>> ROUND_SHIFT) + LEVEL_W'(s2_dc);
       if (level[lane] > Z_MAX) begin
         z_next[lane] = EQ_W'(Z_MAX);
       end else if (level[lane] < Z_MIN) begin

@@ -1,4 +1,4 @@
-// Interpolated timing recovery with a fixed phase and rate for each read.
+// Interpolated timing recovery with zero-phase start and a second-order timing loop.
 module tcr_itr
   import tcr_pkg::*;
 (
@@ -8,8 +8,11 @@ module tcr_itr
     input logic                                   read_gate,
           tcr_snap_if.requester                   snap,
           tcr_syncpos_if.sink                     syncpos,
+          tcr_cfg_if.unit                         cfg,
+          tcr_ted_if.itr                          ted,
           tcr_sample_if.source                    out,
-          tcr_lastref_if.source                   lastref
+          tcr_lastref_if.source                   lastref,
+          tcr_adapt_if.itr                        adapt
 );
 
   localparam int unsigned COUNT_W = $clog2(LANES + 1);
@@ -18,6 +21,10 @@ module tcr_itr
   localparam int unsigned START_W = $clog2(ITR_START_DELAY + 1);
   localparam int unsigned FALL_W = $clog2(FLUSH_CYCLES + 1);
   localparam int unsigned LANE_SHIFT = $clog2(LANES);
+  localparam int unsigned POS_W = 5 + NCO_FRAC_W;
+  localparam int unsigned STEPS = LANES + 1;
+  localparam int unsigned PROP_W = NCO_FRAC_W;
+  localparam int unsigned DELTA_W = NCO_FRAC_W + 19;
 
   // The snapshot is read one cycle after its latest ready cycle, and the NCO
   // needs one more cycle for the omega multiples before the first ADC word.
@@ -37,58 +44,92 @@ module tcr_itr
     ITR_ZONE_ERROR
   } itr_state_e;
 
-  itr_state_e                                 state_q;
-  logic                                       busy;
-  logic                                       start;
-  logic       [    START_W-1:0]               since_start_q;
-  logic       [     FALL_W-1:0]               since_fall_q;
-  logic                                       gate_ok;
-  logic                                       gate_now;
-  logic                                       last_cycle;
-  logic                                       start_req_q;
+  itr_state_e                                   state_q;
+  logic                                         busy;
+  logic                                         start;
+  logic        [     START_W-1:0]               since_start_q;
+  logic        [      FALL_W-1:0]               since_fall_q;
+  logic                                         gate_ok;
+  logic                                         gate_now;
+  logic                                         last_cycle;
+  logic                                         start_req_q;
 
-  logic                                       nco_load;
-  logic                                       nco_advance;
-  logic       [    COUNT_W-1:0]               nco_count;
-  logic       [      LANES-1:0][  BASE_W-1:0] nco_tap_base;
-  logic       [      LANES-1:0][ PHASE_W-1:0] nco_phase;
-  logic                                       nco_final;
+  logic                                         nco_load;
+  logic                                         nco_advance;
+  logic        [     COUNT_W-1:0]               nco_count;
+  logic        [       LANES-1:0][  BASE_W-1:0] nco_tap_base;
+  logic        [       LANES-1:0][ PHASE_W-1:0] nco_phase;
+  logic                                         nco_final;
 
-  logic                                       group_valid_q;
-  logic       [    COUNT_W-1:0]               group_count_q;
-  logic                                       group_gate_q;
-  logic                                       group_final_q;
+  logic                                         group_valid_q;
+  logic        [     COUNT_W-1:0]               group_count_q;
+  logic                                         group_gate_q;
+  logic                                         group_final_q;
 
-  logic       [LANES*ADC_W-1:0]               adc_q;
-  logic       [LANES*ADC_W-1:0]               adc_prev_q;
-  logic       [    2*LANES-1:0][   ADC_W-1:0] window;
-  logic       [      LANES-1:0][SAMPLE_W-1:0] lane_sample;
+  logic        [ LANES*ADC_W-1:0]               adc_q;
+  logic        [ LANES*ADC_W-1:0]               adc_prev_q;
+  logic        [     2*LANES-1:0][   ADC_W-1:0] window;
+  logic        [       LANES-1:0][SAMPLE_W-1:0] lane_sample;
 
-  logic       [ WORD_IDX_W-1:0]               word_index;
-  logic                                       word_planned;
-  logic                                       sector_mark;
+  logic signed [       POS_W-1:0]               step_mult          [STEPS];
+  logic        [     OMEGA_W-1:0]               kick;
+  logic        [     OMEGA_W-1:0]               freq;
+  logic        [     OMEGA_W-1:0]               omega_q;
+  logic                                         loop_on_q;
+  logic        [LOOP_SHIFT_W-1:0]               kp_acq_q;
+  logic        [LOOP_SHIFT_W-1:0]               ki_acq_q;
+  logic        [LOOP_SHIFT_W-1:0]               kp_track_q;
+  logic        [LOOP_SHIFT_W-1:0]               ki_track_q;
+  logic        [   BIT_IDX_W-1:0]               group_first_q;
+  logic        [   BIT_IDX_W-1:0]               group_next;
+  logic                                         boundary_pending_q;
+  logic        [  WORD_IDX_W-1:0]               boundary_word_q;
+  logic                                         boundary_pass;
+  logic                                         track_known_q;
+  logic        [  WORD_IDX_W-1:0]               track_word_q;
+  logic        [             1:0]               end_line_q;
+  logic                                         acq_started_q;
+  logic                                         first_sector_q;
+  logic        [LOOP_SHIFT_W-1:0]               acq_ki;
+  logic                                         acq_enable;
+  logic                                         acq_valid;
+  logic                                         acq_stop;
+  logic signed [      PROP_W-1:0]               acq_prop;
+  logic signed [     DELTA_W-1:0]               acq_delta;
+  logic        [  WORD_IDX_W-1:0]               out_word_q;
+  logic        [  WORD_IDX_W-1:0]               out_index;
+  logic                                         detect;
+  logic        [  WORD_IDX_W-1:0]               detect_word;
+  logic                                         jump_valid;
+  logic        [     OMEGA_W-1:0]               jump;
+  logic                                         jump_end;
+  logic        [             1:0]               pattern;
 
-  logic                                       found_open;
-  logic                                       found_take;
-  logic                                       last_pending_q;
-  logic       [  BIT_IDX_W-1:0]               last_bit_q;
-  logic                                       sector_pending_q;
-  logic       [ WORD_IDX_W-1:0]               sector_word_q;
-  logic       [  BIT_IDX_W-1:0]               bit_count_q;
-  logic                                       counted_q;
-  logic                                       counted_gate_q;
-  logic                                       hit;
-  logic       [ REF_STAGES-1:0]               ref_line_q;
-  logic       [ B2B_STAGES-1:0]               b2b_line_q;
+  logic        [  WORD_IDX_W-1:0]               word_index;
+  logic                                         word_planned;
+  logic                                         sector_mark;
 
-  logic                                       out_valid;
-  logic       [      LANES-1:0][SAMPLE_W-1:0] out_sample;
-  logic       [      LANES-1:0]               out_gate;
-  logic                                       out_read_start;
-  logic                                       out_sector_start;
-  logic                                       out_read_end;
-  logic                                       snap_req;
-  logic                                       snap_active;
+  logic                                         found_open;
+  logic                                         found_take;
+  logic                                         last_pending_q;
+  logic        [   BIT_IDX_W-1:0]               last_bit_q;
+  logic                                         sector_pending_q;
+  logic        [  WORD_IDX_W-1:0]               sector_word_q;
+  logic        [   BIT_IDX_W-1:0]               bit_count_q;
+  logic                                         counted_q;
+  logic                                         counted_gate_q;
+  logic                                         hit;
+  logic        [  REF_STAGES-1:0]               ref_line_q;
+  logic        [  B2B_STAGES-1:0]               b2b_line_q;
+
+  logic                                         out_valid;
+  logic        [       LANES-1:0][SAMPLE_W-1:0] out_sample;
+  logic        [       LANES-1:0]               out_gate;
+  logic                                         out_read_start;
+  logic                                         out_sector_start;
+  logic                                         out_read_end;
+  logic                                         snap_req;
+  logic                                         snap_active;
 
   // READ CONTROL
   assign busy       = state_q != ITR_IDLE;
@@ -151,13 +192,145 @@ module tcr_itr
       .clk        (clk),
       .rst_n      (rst_n),
       .load       (nco_load),
-      .omega      (snap.data[F_OMEGA+:OMEGA_W]),
       .start_phase(snap.data[F_START_PHASE+:NCO_FRAC_W]),
       .advance    (nco_advance),
+      .step_mult  (step_mult),
+      .kick       (kick),
       .count      (nco_count),
       .tap_base   (nco_tap_base),
       .phase      (nco_phase)
   );
+
+  // LOOP FIELDS
+  // The rate and the loop gains stay with the read, whatever zone a back-to-back
+  // sector selects. A zone with kp_acq at zero reads with the loop off, as frozen.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loop_on_q  <= 1'b0;
+      omega_q    <= '0;
+      kp_acq_q   <= '0;
+      ki_acq_q   <= '0;
+      kp_track_q <= '0;
+      ki_track_q <= '0;
+    end else if (nco_load) begin
+      loop_on_q  <= snap.data[F_KP_ACQ+:LOOP_SHIFT_W] != '0;
+      omega_q    <= snap.data[F_OMEGA+:OMEGA_W];
+      kp_acq_q   <= snap.data[F_KP_ACQ+:LOOP_SHIFT_W];
+      ki_acq_q   <= snap.data[F_KI_ACQ+:LOOP_SHIFT_W];
+      kp_track_q <= snap.data[F_KP_TRK+:LOOP_SHIFT_W];
+      ki_track_q <= snap.data[F_KI_TRK+:LOOP_SHIFT_W];
+    end
+  end
+
+  // ACQUISITION WINDOW
+  // Groups count from the first bit planned in them. Acquisition runs from the
+  // second ADC word after the jump's last kick until the 2T pattern breaks, the
+  // first tracking word or the next sector start, whichever comes first.
+  assign group_next = group_first_q + BIT_IDX_W'(nco_count);
+  assign boundary_pass = nco_advance && boundary_pending_q
+      && group_next >= {boundary_word_q, LANE_SHIFT'(0)};
+  assign acq_enable = acq_started_q
+      && !(track_known_q && group_first_q >= {track_word_q, LANE_SHIFT'(0)})
+      && !(boundary_pending_q && group_first_q >= {boundary_word_q, LANE_SHIFT'(0)});
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      group_first_q <= '0;
+    end else if (nco_advance) begin
+      group_first_q <= group_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      boundary_pending_q <= 1'b0;
+      boundary_word_q    <= '0;
+      track_known_q      <= 1'b0;
+      track_word_q       <= '0;
+      end_line_q         <= '0;
+      acq_started_q      <= 1'b0;
+      first_sector_q     <= 1'b1;
+    end else begin
+      end_line_q <= {end_line_q[0], jump_end};
+      if (found_take) begin
+        boundary_pending_q <= 1'b1;
+        boundary_word_q <= WORD_IDX_W'((syncpos.first_bit + BIT_IDX_W'(FIELD_BITS + LANES - 1)) >> LANE_SHIFT);
+      end else if (boundary_pass) begin
+        boundary_pending_q <= 1'b0;
+      end
+      if (boundary_pass) begin
+        track_known_q  <= 1'b0;
+        acq_started_q  <= 1'b0;
+        first_sector_q <= 1'b0;
+      end else begin
+        if (acq_stop) begin
+          acq_started_q <= 1'b0;
+        end
+        if (ted.track_set) begin
+          track_known_q <= 1'b1;
+          track_word_q  <= ted.track_word;
+        end
+        if (end_line_q[1]) begin
+          acq_started_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // ACQUISITION PHASE DETECTOR
+  // Back-to-back sectors keep the frequency that tracking refined, so their
+  // acquisition corrects the phase alone.
+  assign acq_ki = first_sector_q ? ki_acq_q : '0;
+
+  tcr_itr_acq u_acq (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .group_valid (nco_advance),
+      .group_count (nco_count),
+      .group_first (group_first_q[1:0]),
+      .group_enable(acq_enable),
+      .tap_base    (nco_tap_base),
+      .phase       (nco_phase),
+      .window      (window),
+      .pattern     (pattern),
+      .kp          (kp_acq_q),
+      .ki          (acq_ki),
+      .acq_stop    (acq_stop),
+      .acq_valid   (acq_valid),
+      .acq_prop    (acq_prop),
+      .acq_delta   (acq_delta)
+  );
+
+  // LOOP FILTER
+  tcr_itr_loop u_loop (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .load        (nco_load),
+      .omega       (snap.data[F_OMEGA+:OMEGA_W]),
+      .freeze      (cfg.freeze_timing || !loop_on_q),
+      .kp_track    (kp_track_q),
+      .ki_track    (ki_track_q),
+      .acq_valid   (acq_valid),
+      .acq_prop    (acq_prop),
+      .acq_delta   (acq_delta),
+      .clear       (out_valid && out_read_start),
+      .out_valid   (out_valid),
+      .out_last    (out_read_end),
+      .out_sector  (out_sector_start),
+      .out_word    (out_index),
+      .error_valid (ted.error_valid),
+      .error_tag   (ted.error_tag),
+      .error       (ted.error),
+      .count_before(group_count_q),
+      .jump_valid  (jump_valid),
+      .jump        (jump),
+      .jump_end    (jump_end),
+      .step_mult   (step_mult),
+      .kick        (kick),
+      .freq        (freq)
+  );
+
+  assign adapt.freq = freq;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -217,6 +390,38 @@ module tcr_itr
       .out_sector_start(out_sector_start),
       .out_read_end    (out_read_end)
   );
+
+  // OUTPUT WORD INDEX
+  assign out_index = out_read_start ? '0 : out_word_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_word_q <= '0;
+    end else if (out_valid) begin
+      out_word_q <= out_index + 1'b1;
+    end
+  end
+
+  // 2T DETECTION AND ZERO-PHASE START
+  tcr_itr_detect u_detect (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .clear            (start),
+      .omega            (omega_q),
+      .word_valid       (out_valid),
+      .word_sample      (out_sample),
+      .word_read_start  (out_read_start),
+      .word_sector_start(out_sector_start),
+      .word_index       (out_index),
+      .detect           (detect),
+      .detect_word      (detect_word),
+      .jump_valid       (jump_valid),
+      .jump             (jump),
+      .pattern          (pattern)
+  );
+
+  assign ted.detect       = detect;
+  assign ted.detect_word  = detect_word;
 
   assign out.valid        = out_valid;
   assign out.sample       = out_sample;

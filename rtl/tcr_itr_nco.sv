@@ -4,24 +4,23 @@ module tcr_itr_nco
 #(
     localparam int unsigned COUNT_W = $clog2(LANES + 1),
     localparam int unsigned BASE_W  = $clog2(LANES),
-    localparam int unsigned PHASE_W = $clog2(PHASES)
+    localparam int unsigned PHASE_W = $clog2(PHASES),
+    // In a read's first word the positions reach 10 samples past the word start,
+    // so they carry five integer bits.
+    localparam int unsigned POS_W   = 5 + NCO_FRAC_W,
+    localparam int unsigned STEPS   = LANES + 1
 ) (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                               load,
-    input  logic [   OMEGA_W-1:0]              omega,
-    input  logic [NCO_FRAC_W-1:0]              start_phase,
-    input  logic                               advance,
-    output logic [   COUNT_W-1:0]              count,        // bits whose last tap is in this word
-    output logic [     LANES-1:0][ BASE_W-1:0] tap_base,     // n + 4 less the word's first sample
-    output logic [     LANES-1:0][PHASE_W-1:0] phase
+    input logic clk,
+    input logic rst_n,
+    input logic load,
+    input logic [NCO_FRAC_W-1:0] start_phase,
+    input logic advance,
+    input logic signed [POS_W-1:0] step_mult[STEPS],  // j times the step
+    input logic [OMEGA_W-1:0] kick,  // extra on the word's last step
+    output logic [COUNT_W-1:0] count,  // bits whose last tap is in this word
+    output logic [LANES-1:0][BASE_W-1:0] tap_base,  // n + 4 less the word's first sample
+    output logic [LANES-1:0][PHASE_W-1:0] phase
 );
-
-  // In a read's first word the positions reach 10 samples past the word start,
-  // so they carry five integer bits.
-  localparam int unsigned POS_INT_W = 5;
-  localparam int unsigned POS_W = POS_INT_W + NCO_FRAC_W;
-  localparam int unsigned STEPS = LANES + 1;
 
   typedef logic signed [POS_W-1:0] pos_t;
 
@@ -30,25 +29,20 @@ module tcr_itr_nco
 
   // first bit of the word, from its sample 0
   pos_t first_q;
+  pos_t advance_by;
+  pos_t lane_pos[STEPS];
+  pos_t next_pos[STEPS];
   pos_t next_first;
-  pos_t next_pos;
-
-  pos_t step_q     [STEPS];
-  pos_t lane_pos   [STEPS];
-
-  // OMEGA MULTIPLES
-  always_ff @(posedge clk) begin
-    if (load) begin
-      for (int j = 0; j < STEPS; j++) begin
-        step_q[j] <= pos_t'(omega) * pos_t'(j);
-      end
-    end
-  end
 
   // LANE POSITIONS
+  // Every candidate for the next word's first bit is formed beside the lane
+  // positions, so the kick adds no adder after the count.
+  assign advance_by = pos_t'(kick) - WORD_SPAN;
+
   always_comb begin
     for (int j = 0; j < STEPS; j++) begin
-      lane_pos[j] = first_q + step_q[j];
+      lane_pos[j] = first_q + step_mult[j];
+      next_pos[j] = first_q + step_mult[j] + advance_by;
     end
   end
 
@@ -65,15 +59,13 @@ module tcr_itr_nco
   // ACCUMULATOR
   // Explicit select so that no count value reads past the last step.
   always_comb begin
-    next_pos = lane_pos[STEPS-1];
+    next_first = next_pos[STEPS-1];
     for (int j = 0; j < STEPS; j++) begin
       if (count == COUNT_W'(j)) begin
-        next_pos = lane_pos[j];
+        next_first = next_pos[j];
       end
     end
   end
-
-  assign next_first = next_pos - WORD_SPAN;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

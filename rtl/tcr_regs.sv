@@ -2,27 +2,28 @@
 module tcr_regs
   import tcr_pkg::*;
 (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic            [      ZONE_W-1:0] zone_sel,
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic             [      ZONE_W-1:0] zone_sel,
     // APB4 slave
-    input  logic            [  APB_ADDR_W-1:0] paddr,
-    input  logic                               psel,
-    input  logic                               penable,
-    input  logic                               pwrite,
-    input  logic            [  APB_DATA_W-1:0] pwdata,
-    input  logic            [APB_DATA_W/8-1:0] pstrb,
+    input  logic             [  APB_ADDR_W-1:0] paddr,
+    input  logic                                psel,
+    input  logic                                penable,
+    input  logic                                pwrite,
+    input  logic             [  APB_DATA_W-1:0] pwdata,
+    input  logic             [APB_DATA_W/8-1:0] pstrb,
     // Protection attributes carry no meaning here: every access is allowed.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic            [             2:0] pprot,
+    input  logic             [             2:0] pprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic            [  APB_DATA_W-1:0] prdata,
-    output logic                               pready,
-    output logic                               pslverr,
+    output logic             [  APB_DATA_W-1:0] prdata,
+    output logic                                pready,
+    output logic                                pslverr,
     // units
-           tcr_snap_if.regs                    snap,
-           tcr_cfg_if.regs                     cfg,
-           tcr_evt_if.regs                     evt
+           tcr_snap_if.regs                     snap,
+           tcr_cfg_if.regs                      cfg,
+           tcr_evt_if.regs                      evt,
+           tcr_adapt_if.regs                    adapt
 );
 
   localparam int unsigned PART_W = $clog2(ZONE_WORD_W / APB_DATA_W);
@@ -65,7 +66,8 @@ module tcr_regs
       .zone_valid      (zone_valid),
       .zone_error      (snap.error),
       .cfg             (cfg),
-      .evt             (evt)
+      .evt             (evt),
+      .adapt           (adapt)
   );
 
   // ZONE TABLE

@@ -4,34 +4,35 @@ module tcr_regs_apb
 #(
     localparam int unsigned PART_W = $clog2(ZONE_WORD_W / APB_DATA_W)
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
+    input  logic                                   clk,
+    input  logic                                   rst_n,
     // APB4
-    input  logic           [     APB_ADDR_W-1:0] paddr,
-    input  logic                                 psel,
-    input  logic                                 penable,
-    input  logic                                 pwrite,
-    input  logic           [     APB_DATA_W-1:0] pwdata,
-    input  logic           [   APB_DATA_W/8-1:0] pstrb,
-    output logic           [     APB_DATA_W-1:0] prdata,
-    output logic                                 pready,
-    output logic                                 pslverr,
+    input  logic             [     APB_ADDR_W-1:0] paddr,
+    input  logic                                   psel,
+    input  logic                                   penable,
+    input  logic                                   pwrite,
+    input  logic             [     APB_DATA_W-1:0] pwdata,
+    input  logic             [   APB_DATA_W/8-1:0] pstrb,
+    output logic             [     APB_DATA_W-1:0] prdata,
+    output logic                                   pready,
+    output logic                                   pslverr,
     // zone table
-    output logic                                 zone_req,
-    output logic                                 zone_write,
-    output logic                                 zone_bank_active,
-    output logic           [ZONE_RAM_ADDR_W-1:0] zone_addr,
-    output logic           [         PART_W-1:0] zone_part,
-    input  logic                                 zone_done,
-    input  logic           [     APB_DATA_W-1:0] zone_rdata,
-    input  logic                                 init_done,
-    input  logic           [          ZONES-1:0] pending,
-    output logic           [          ZONES-1:0] commit_set,
-    output logic           [          ZONES-1:0] zone_valid,
-    input  logic                                 zone_error,
+    output logic                                   zone_req,
+    output logic                                   zone_write,
+    output logic                                   zone_bank_active,
+    output logic             [ZONE_RAM_ADDR_W-1:0] zone_addr,
+    output logic             [         PART_W-1:0] zone_part,
+    input  logic                                   zone_done,
+    input  logic             [     APB_DATA_W-1:0] zone_rdata,
+    input  logic                                   init_done,
+    input  logic             [          ZONES-1:0] pending,
+    output logic             [          ZONES-1:0] commit_set,
+    output logic             [          ZONES-1:0] zone_valid,
+    input  logic                                   zone_error,
     // units
-           tcr_cfg_if.regs                       cfg,
-           tcr_evt_if.regs                       evt
+           tcr_cfg_if.regs                         cfg,
+           tcr_evt_if.regs                         evt,
+           tcr_adapt_if.regs                       adapt
 );
 
   // ADDRESS MAP
@@ -46,6 +47,10 @@ module tcr_regs_apb
   localparam logic [APB_ADDR_W-1:0] ADDR_ERASE_CFG = 14'h02C;
   localparam logic [APB_ADDR_W-1:0] ADDR_LOOP_CFG = 14'h030;
   localparam logic [APB_ADDR_W-1:0] ADDR_SYNC_POS = 14'h040;
+  localparam logic [APB_ADDR_W-1:0] ADDR_LOOP_FREQ = 14'h044;
+  localparam logic [APB_ADDR_W-1:0] ADDR_EQ_GAIN = 14'h048;
+  localparam logic [APB_ADDR_W-1:0] ADDR_EQ_DC = 14'h04C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_EQ_TAP = 14'h050;  // tap t at 0x050 + 4t
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_CORRECTED = 14'h080;
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_ERASURES = 14'h084;
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_FAILED = 14'h088;
@@ -66,6 +71,9 @@ module tcr_regs_apb
   localparam logic [LIMIT_W-1:0] SYNC_ACQ_LIMIT_RESET = 16'h0800;
   localparam logic [LIMIT_W-1:0] SYNC_WINDOW_RESET = 16'h0200;
   localparam logic [ERASE_W-1:0] ERASE_CFG_RESET = 14'h2826;
+  localparam int unsigned ERASE_THR_EDC = 0;
+  localparam int unsigned ERASE_THR_LOW = 4;
+  localparam int unsigned ERASE_CAP = 8;
 
   // COUNTER INDICES
   localparam int unsigned COUNTERS = 7;
@@ -152,6 +160,9 @@ module tcr_regs_apb
       ADDR_ERASE_CFG:      global_rdata = APB_DATA_W'(erase_cfg_q);
       ADDR_LOOP_CFG:       global_rdata = APB_DATA_W'(loop_cfg_q);
       ADDR_SYNC_POS:       global_rdata = APB_DATA_W'(sync_pos_q);
+      ADDR_LOOP_FREQ:      global_rdata = APB_DATA_W'(adapt.freq);
+      ADDR_EQ_GAIN:        global_rdata = APB_DATA_W'(adapt.gain);
+      ADDR_EQ_DC:          global_rdata = APB_DATA_W'(adapt.dc);
       ADDR_CNT_CORRECTED:  global_rdata = count[CNT_CORRECTED];
       ADDR_CNT_ERASURES:   global_rdata = count[CNT_ERASURES];
       ADDR_CNT_FAILED:     global_rdata = count[CNT_FAILED];
@@ -161,6 +172,12 @@ module tcr_regs_apb
       ADDR_CNT_ABORT:      global_rdata = count[CNT_ABORT];
       default:             global_hit = 1'b0;
     endcase
+    for (int t = 0; t < EQ_TAPS; t++) begin
+      if (paddr == ADDR_EQ_TAP + APB_ADDR_W'(4 * t)) begin
+        global_hit   = 1'b1;
+        global_rdata = APB_DATA_W'(adapt.tap[t]);
+      end
+    end
   end
 
   // BYTE STROBE MERGE
@@ -199,6 +216,13 @@ module tcr_regs_apb
   assign cfg.qual_len = sync_qual_q;
   assign cfg.acq_limit = sync_acq_limit_q;
   assign cfg.search_window = sync_window_q;
+  assign cfg.erase_thr_edc = erase_cfg_q[ERASE_THR_EDC+:REL_W];
+  assign cfg.erase_thr_low = erase_cfg_q[ERASE_THR_LOW+:REL_W];
+  assign cfg.erase_cap = erase_cfg_q[ERASE_CAP+:ERASE_CNT_W];
+  assign cfg.freeze_timing = loop_cfg_q[0];
+  assign cfg.freeze_gain = loop_cfg_q[1];
+  assign cfg.freeze_dc = loop_cfg_q[2];
+  assign cfg.freeze_lms = loop_cfg_q[3];
 
   // COMMIT
   // W1S acts on the full write, whatever the strobes.

@@ -50,6 +50,8 @@ module tcr_top
   tcr_snap_if snap_bus ();
   tcr_cfg_if cfg_bus ();
   tcr_evt_if evt_bus ();
+  tcr_ted_if ted_bus ();
+  tcr_adapt_if adapt_bus ();
 
   // TIMING RECOVERY
   tcr_itr u_itr (
@@ -59,17 +61,25 @@ module tcr_top
       .read_gate(read_gate),
       .snap     (snap_bus.requester),
       .syncpos  (syncpos_bus.sink),
+      .cfg      (cfg_bus.unit),
+      .ted      (ted_bus.itr),
       .out      (sample_bus.source),
-      .lastref  (lastref_bus.source)
+      .lastref  (lastref_bus.source),
+      .adapt    (adapt_bus.itr)
   );
 
   // EQUALIZER
   tcr_eq u_eq (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .snap (snap_bus.unit),
-      .in   (sample_bus.sink),
-      .out  (eq_bus.source)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .snap   (snap_bus.unit),
+      .cfg    (cfg_bus.unit),
+      .in     (sample_bus.sink),
+      .det    (det_bus.sink),
+      .syncpos(syncpos_bus.sink),
+      .ted    (ted_bus.eq),
+      .out    (eq_bus.source),
+      .adapt  (adapt_bus.eq)
   );
 
   // DETECTOR
@@ -97,6 +107,7 @@ module tcr_top
   tcr_moddec u_moddec (
       .clk  (clk),
       .rst_n(rst_n),
+      .cfg  (cfg_bus.unit),
       .in   (frame_bus.sink),
       .out  (sym_bus.source)
   );
@@ -137,7 +148,8 @@ module tcr_top
       .pslverr (pslverr),
       .snap    (snap_bus.regs),
       .cfg     (cfg_bus.regs),
-      .evt     (evt_bus.regs)
+      .evt     (evt_bus.regs),
+      .adapt   (adapt_bus.regs)
   );
 
   // EVENTS

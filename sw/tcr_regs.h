@@ -14,6 +14,10 @@
 #define TCR_ERASE_CFG          0x02Cu
 #define TCR_LOOP_CFG           0x030u
 #define TCR_SYNC_POS           0x040u
+#define TCR_LOOP_FREQ          0x044u
+#define TCR_EQ_GAIN            0x048u
+#define TCR_EQ_DC              0x04Cu
+#define TCR_EQ_TAP(t)          (0x050u + 4u * (t))
 #define TCR_CNT_CORRECTED      0x080u
 #define TCR_CNT_ERASURES       0x084u
 #define TCR_CNT_FAILED         0x088u
@@ -47,6 +51,7 @@
 #define TCR_SYNC_ACQ_LIMIT_RESET   0x800u
 #define TCR_SYNC_WINDOW_RESET      0x200u
 #define TCR_ERASE_CFG_RESET        0x2826u
+#define TCR_LOOP_FREQ_RESET        0x1000000u
 
 /* ERASE_CFG */
 #define TCR_ERASE_THR_EDC_SHIFT    0

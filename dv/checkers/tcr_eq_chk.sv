@@ -2,21 +2,35 @@
 module tcr_eq_chk
   import tcr_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         in_valid,
-    input logic [LANES-1:0]             in_gate,
-    input logic                         in_read_start,
-    input logic                         in_sector_start,
-    input logic                         in_read_end,
-    input logic                         out_valid,
-    input logic [LANES-1:0][  EQ_W-1:0] out_z,
-    input logic [LANES-1:0][TENT_W-1:0] out_tent,
-    input logic [LANES-1:0]             out_gate,
-    input logic                         out_read_start,
-    input logic                         out_sector_start,
-    input logic                         out_read_end,
-    input logic                         load_fields
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 in_valid,
+    input logic [     LANES-1:0]                in_gate,
+    input logic                                 in_read_start,
+    input logic                                 in_sector_start,
+    input logic                                 in_read_end,
+    input logic                                 out_valid,
+    input logic [     LANES-1:0][     EQ_W-1:0] out_z,
+    input logic [     LANES-1:0][   TENT_W-1:0] out_tent,
+    input logic [     LANES-1:0]                out_gate,
+    input logic                                 out_read_start,
+    input logic                                 out_sector_start,
+    input logic                                 out_read_end,
+    input logic                                 load_fields,
+    // adaptation
+    input logic                                 freeze_gain,
+    input logic                                 freeze_dc,
+    input logic                                 freeze_lms,
+    input logic [   EQ_TAPS-1:0][EQ_COEF_W-1:0] taps,
+    input logic [ EQ_GAIN_W-1:0]                gain,
+    input logic [   EQ_DC_W-1:0]                dc,
+    input logic                                 push,
+    input logic                                 pop,
+    input logic [           4:0]                fill,
+    input logic [           7:0]                head_tag,
+    input logic [WORD_IDX_W-1:0]                in_index,
+    input logic                                 track_set,
+    input logic                                 qual_word_valid
 );
 
   localparam int unsigned LATENCY = 4;  // clocks from a word in to the same word out
@@ -87,9 +101,40 @@ module tcr_eq_chk
     else $error("equalizer tentative decision against the sign on lane %0d", lane);
   end
 
+  // ADAPTATION
+  localparam int unsigned ADAPT_LAG = 20;
+  localparam int unsigned RESULT_DEPTH = 16;
+
+  a_result_room :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> fill < 5'(RESULT_DEPTH) || pop)
+  else $error("equalizer result queue overflow");
+
+  // Every word from word 20 of a read on finds the result of its word minus 20 waiting.
+  a_result_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && !in_read_start && in_index >= WORD_IDX_W'(ADAPT_LAG) |->
+      fill != '0 && head_tag == 8'(in_index - WORD_IDX_W'(ADAPT_LAG)))
+  else $error("equalizer loop result of word %0d late", in_index - WORD_IDX_W'(ADAPT_LAG));
+
+  a_freeze_taps :
+  assert property (@(posedge clk) disable iff (!rst_n) freeze_lms && !load_fields |=> $stable(taps))
+  else $error("taps moved with LMS frozen");
+
+  a_freeze_gain :
+  assert property (@(posedge clk) disable iff (!rst_n) freeze_gain && !load_fields |=> $stable(
+      gain
+  ))
+  else $error("gain moved while frozen");
+
+  a_freeze_dc :
+  assert property (@(posedge clk) disable iff (!rst_n) freeze_dc && !load_fields |=> $stable(dc))
+  else $error("DC offset moved while frozen");
+
+  a_qualification_word :
+  assert property (@(posedge clk) disable iff (!rst_n) track_set |-> $past(qual_word_valid))
+  else $error("qualification with no detector word three cycles before");
+
   // FIELDS
-  // The gain, offset and threshold of a change-over word wait in one register set until the
-  // word reaches their stage.
   a_change_over_apart :
   assert property (@(posedge clk) disable iff (!rst_n) load_fields |=> !load_fields [* 2])
   else $error("equalizer change-over words too close");
@@ -111,5 +156,18 @@ bind tcr_eq tcr_eq_chk u_eq_chk (
     .out_read_start  (out.read_start),
     .out_sector_start(out.sector_start),
     .out_read_end    (out.read_end),
-    .load_fields     (load_fields)
+    .load_fields     (load_fields),
+    .freeze_gain     (cfg.freeze_gain),
+    .freeze_dc       (cfg.freeze_dc),
+    .freeze_lms      (cfg.freeze_lms),
+    .taps            (adapt.tap),
+    .gain            (adapt.gain),
+    .dc              (adapt.dc),
+    .push            (u_adapt.push),
+    .pop             (u_adapt.pop),
+    .fill            (u_adapt.fill_q),
+    .head_tag        (u_adapt.head.tag),
+    .in_index        (u_adapt.in_index),
+    .track_set       (ted.track_set),
+    .qual_word_valid (u_adapt.qual_valid_q[2])
 );

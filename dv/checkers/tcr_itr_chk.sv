@@ -5,40 +5,59 @@ module tcr_itr_chk
     localparam int unsigned COUNT_W = $clog2(LANES + 1),
     localparam int unsigned POS_W   = NCO_FRAC_W + 5
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        read_gate,
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          read_gate,
     // read control
-    input logic                        busy,
-    input logic                        start,
-    input logic                        gate_ok,
-    input logic                        gate_now,
-    input logic                        zone_error,
+    input logic                          busy,
+    input logic                          start,
+    input logic                          gate_ok,
+    input logic                          gate_now,
+    input logic                          zone_error,
     // snapshot
-    input logic                        snap_req,
-    input logic                        snap_active,
-    input logic                        snap_ready,
-    input logic                        start_req,
+    input logic                          snap_req,
+    input logic                          snap_active,
+    input logic                          snap_ready,
+    input logic                          start_req,
     // NCO
-    input logic                        nco_load,
-    input logic        [  OMEGA_W-1:0] omega,
-    input logic                        nco_advance,
-    input logic        [  COUNT_W-1:0] nco_count,
-    input logic signed [    POS_W-1:0] nco_first,
-    input logic signed [    POS_W-1:0] nco_omega,
+    input logic                          nco_load,
+    input logic        [    OMEGA_W-1:0] omega,
+    input logic                          nco_advance,
+    input logic        [    COUNT_W-1:0] nco_count,
+    input logic signed [      POS_W-1:0] nco_first,
+    input logic signed [      POS_W-1:0] nco_step,
+    input logic signed [      POS_W-1:0] nco_mult        [LANES+1],
+    input logic        [    OMEGA_W-1:0] nco_kick,
+    // loop
+    input logic                          freeze,
+    input logic        [NCO_FRAC_W+17:0] integ,
+    input logic                          acq_valid,
+    input logic                          track_valid,
+    input logic                          detect,
+    input logic                          jump_valid,
+    input logic        [    OMEGA_W-1:0] jump,
+    input logic        [    OMEGA_W-1:0] read_omega,
+    input logic                          track_push,
+    input logic                          track_pop,
+    input logic        [            4:0] track_fill,
+    input logic        [            7:0] track_head,
+    input logic        [            7:0] track_due,
+    input logic                          track_set,
+    input logic        [ WORD_IDX_W-1:0] track_word,
+    input logic        [  BIT_IDX_W-1:0] group_first,
     // sync result and last bit
-    input logic                        found,
-    input logic        [BIT_IDX_W-1:0] first_bit,
-    input logic                        found_take,
-    input logic                        last_pending,
-    input logic        [BIT_IDX_W-1:0] last_bit,
-    input logic                        last_ref,
+    input logic                          found,
+    input logic        [  BIT_IDX_W-1:0] first_bit,
+    input logic                          found_take,
+    input logic                          last_pending,
+    input logic        [  BIT_IDX_W-1:0] last_bit,
+    input logic                          last_ref,
     // output word
-    input logic                        out_valid,
-    input logic        [    LANES-1:0] out_gate,
-    input logic                        out_read_start,
-    input logic                        out_sector_start,
-    input logic                        out_read_end
+    input logic                          out_valid,
+    input logic        [      LANES-1:0] out_gate,
+    input logic                          out_read_start,
+    input logic                          out_sector_start,
+    input logic                          out_read_end
 );
 
   // NCO cycle of a group to its output word
@@ -48,6 +67,9 @@ module tcr_itr_chk
   localparam logic [COUNT_W-1:0] FIRST_COUNT = COUNT_W'(LANES / 2);
   localparam logic signed [POS_W-1:0] FIRST_MIN = -(POS_W'(LANES / 2) <<< NCO_FRAC_W);
   localparam logic [OMEGA_W+2:0] OMEGA_ONE = (OMEGA_W + 3)'(1) << NCO_FRAC_W;
+  localparam logic signed [POS_W-1:0] STEP_MIN = POS_W'(1) <<< NCO_FRAC_W;
+  localparam logic signed [POS_W-1:0] STEP_MAX = POS_W'(19_173_961);
+  localparam int unsigned TRACK_FIFO_DEPTH = 16;
 
   typedef struct packed {
     logic                 group;
@@ -158,7 +180,70 @@ module tcr_itr_chk
 
   a_position_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      nco_advance && !first_group_q |-> nco_first >= FIRST_MIN && nco_first < FIRST_MIN + nco_omega);
+      nco_advance && !first_group_q |->
+      nco_first >= FIRST_MIN && nco_first < FIRST_MIN + $past(
+      nco_step
+  ) + POS_W'($past(
+      nco_kick
+  )));
+
+  // TIMING LOOP
+  a_step_clamp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      nco_advance |-> nco_step >= STEP_MIN && nco_step + POS_W'(nco_kick) <= STEP_MAX)
+  else $error("timing step outside [1, 8/7)");
+
+  for (genvar j = 0; j <= LANES; j++) begin : g_mult
+    a_step_multiple :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        nco_advance |-> nco_mult[j] == nco_step * POS_W'(j))
+    else $error("step multiple %0d inconsistent", j);
+  end
+
+  a_jump_below_one_bit :
+  assert property (@(posedge clk) disable iff (!rst_n) jump_valid |-> jump < read_omega)
+  else $error("zero-phase jump of a bit or more");
+
+  // The zero-phase start takes three cycles from the detection to the jump size.
+  a_jump_after_detection :
+  assert property (@(posedge clk) disable iff (!rst_n) detect |-> ##3 jump_valid)
+  else $error("zero-phase jump not three cycles after the 2T detection");
+
+  a_errors_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) !(acq_valid && track_valid))
+  else $error("acquisition and tracking errors in one ADC word");
+
+  a_freeze_no_kick :
+  assert property (@(posedge clk) disable iff (!rst_n) freeze && !nco_load |=> nco_kick == '0)
+  else $error("kick while frozen");
+
+  a_freeze_holds_integrator :
+  assert property (@(posedge clk) disable iff (!rst_n) freeze && !nco_load |=> $stable(integ))
+  else $error("integrator moved while frozen");
+
+  a_freeze_holds_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (freeze && !nco_load) [* 3] |=> (freeze -> $stable(
+      nco_step
+  )))
+  else $error("step moved while frozen");
+
+  a_track_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_push |-> track_fill < 5'(TRACK_FIFO_DEPTH) || track_pop)
+  else $error("tracking error queue overflow");
+
+  // The queue's head must never be older than the word now due, or it would wait forever.
+  a_track_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !out_read_start && track_fill != '0 |-> 8'(track_head - track_due) < 8'd128)
+  else $error("tracking error of word tag %0d missed its word", track_head);
+
+  // The first tracking word must be known before acquisition reaches it.
+  a_track_word_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_set |-> group_first < {track_word, 3'b000})
+  else $error("tracking word %0d known too late", track_word);
 
   // GEARBOX
   // Every interpolated bit sits in an emitted word or in fewer than eight leftover bits.
@@ -236,7 +321,25 @@ bind tcr_itr tcr_itr_chk u_itr_chk (
     .nco_advance     (nco_advance),
     .nco_count       (nco_count),
     .nco_first       (u_nco.first_q),
-    .nco_omega       (u_nco.step_q[1]),
+    .nco_step        (u_nco.step_mult[1]),
+    .nco_mult        (u_nco.step_mult),
+    .nco_kick        (u_nco.kick),
+    .freeze          (cfg.freeze_timing),
+    .integ           (u_loop.integ_q),
+    .acq_valid       (acq_valid),
+    .track_valid     (u_loop.track_valid_q),
+    .detect          (detect),
+    .jump_valid      (jump_valid),
+    .jump            (jump),
+    .read_omega      (omega_q),
+    .track_push      (u_loop.push),
+    .track_pop       (u_loop.pop),
+    .track_fill      (u_loop.fill_q),
+    .track_head      (u_loop.fifo_q[u_loop.head_q].tag),
+    .track_due       (u_loop.due_tag),
+    .track_set       (ted.track_set),
+    .track_word      (ted.track_word),
+    .group_first     (group_first_q),
     .found           (syncpos.found),
     .first_bit       (syncpos.first_bit),
     .found_take      (found_take),

@@ -1,0 +1,281 @@
+// Acquisition phase detector on each ADC word's bits against the 2T pattern.
+module tcr_itr_acq
+  import tcr_pkg::*;
+#(
+    localparam int unsigned COUNT_W  = $clog2(LANES + 1),
+    localparam int unsigned BASE_W   = $clog2(LANES),
+    localparam int unsigned PHASE_W  = $clog2(PHASES),
+    localparam int unsigned PROP_W   = NCO_FRAC_W,
+    localparam int unsigned INT_FRAC = NCO_FRAC_W + 16,
+    localparam int unsigned DELTA_W  = INT_FRAC + 3
+) (
+    input logic clk,
+    input logic rst_n,
+    // group in the NCO
+    input logic group_valid,
+    input logic [COUNT_W-1:0] group_count,
+    input logic [1:0] group_first,  // first bit index mod 4
+    input logic group_enable,
+    input logic [LANES-1:0][BASE_W-1:0] tap_base,
+    input logic [LANES-1:0][PHASE_W-1:0] phase,
+    // ADC window one cycle later, as the lanes see it
+    input logic [2*LANES-1:0][ADC_W-1:0] window,
+    input logic [1:0] pattern,  // 2T phase from the zero-phase start
+    input logic [LOOP_SHIFT_W-1:0] kp,
+    input logic [LOOP_SHIFT_W-1:0] ki,
+    // error of the group, used four ADC words after it
+    output logic acq_stop,  // a group broke the 2T pattern
+    output logic acq_valid,
+    output logic signed [PROP_W-1:0] acq_prop,
+    output logic signed [DELTA_W-1:0] acq_delta
+);
+
+  localparam int unsigned WINDOW_IDX_W = $clog2(2 * LANES);
+  localparam int unsigned COS_W = 9;  // 256 is one
+  localparam int unsigned QUARTER_W = ADC_W + COS_W + 1;  // 1/256 ADC LSB
+  localparam int unsigned ERROR_W = QUARTER_W + $clog2(LANES);
+  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned PROP_SHIFT = 12;
+  localparam int unsigned DELTA_SHIFT = 20;
+  localparam logic signed [PROP_W-1:0] PROP_LIMIT = PROP_W'(1) <<< (NCO_FRAC_W - 2);
+
+  typedef logic signed [QUARTER_W-1:0] quarter_t;
+  typedef logic signed [ERROR_W-1:0] error_t;
+
+  typedef struct packed {
+    logic               valid;
+    logic               enable;
+    logic [COUNT_W-1:0] count;
+    logic [1:0]         first;
+  } group_t;
+
+  // POSITION
+  group_t               s1_group;
+  logic   [ BASE_W-1:0] s1_base  [LANES];
+  logic   [PHASE_W-1:0] s1_phase [LANES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_group <= '0;
+    end else begin
+      s1_group <= '{
+          valid: group_valid,
+          enable: group_enable,
+          count: group_count,
+          first: group_first
+      };
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < LANES; j++) begin
+      s1_base[j]  <= tap_base[j];
+      s1_phase[j] <= phase[j];
+    end
+  end
+
+  // QUARTER-RATE INTERPOLATION
+  // Two samples give the bit's value exactly for a sine at a quarter of the
+  // sample rate, which the 2T preamble is to within the rate offset:
+  // v = c(f) x(n) + c(64 - f) x(n + 1), c(f) = round(256 cos(pi f / 128)).
+  // x(n) and x(n + 1) are taps 3 and 4 of the interpolator window. The value is
+  // ready three cycles before the interpolator's, which shortens the loop.
+  localparam logic [COS_W-1:0] COSINE[PHASES+1] = '{
+      9'd256,
+      9'd256,
+      9'd256,
+      9'd255,
+      9'd255,
+      9'd254,
+      9'd253,
+      9'd252,
+      9'd251,
+      9'd250,
+      9'd248,
+      9'd247,
+      9'd245,
+      9'd243,
+      9'd241,
+      9'd239,
+      9'd237,
+      9'd234,
+      9'd231,
+      9'd229,
+      9'd226,
+      9'd223,
+      9'd220,
+      9'd216,
+      9'd213,
+      9'd209,
+      9'd206,
+      9'd202,
+      9'd198,
+      9'd194,
+      9'd190,
+      9'd185,
+      9'd181,
+      9'd177,
+      9'd172,
+      9'd167,
+      9'd162,
+      9'd157,
+      9'd152,
+      9'd147,
+      9'd142,
+      9'd137,
+      9'd132,
+      9'd126,
+      9'd121,
+      9'd115,
+      9'd109,
+      9'd104,
+      9'd98,
+      9'd92,
+      9'd86,
+      9'd80,
+      9'd74,
+      9'd68,
+      9'd62,
+      9'd56,
+      9'd50,
+      9'd44,
+      9'd38,
+      9'd31,
+      9'd25,
+      9'd19,
+      9'd13,
+      9'd6,
+      9'd0
+  };
+
+  logic s2_valid;
+  logic s2_enable;
+  logic [COUNT_W-1:0] s2_count;
+  quarter_t s2_value[LANES];
+  logic [1:0] s2_phase[LANES];  // pattern phase of each lane's bit
+  logic [LANES-1:0] s2_used;  // lanes that hold a bit of the group
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid  <= 1'b0;
+      s2_enable <= 1'b0;
+      s2_count  <= '0;
+      s2_used   <= '0;
+    end else begin
+      s2_valid  <= s1_group.valid;
+      s2_enable <= s1_group.enable;
+      s2_count  <= s1_group.count;
+      for (int j = 0; j < LANES; j++) begin
+        s2_used[j] <= COUNT_W'(j) < s1_group.count;
+      end
+    end
+  end
+
+  // Lane controls are set a stage early to keep the detector's sum short.
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < LANES; j++) begin
+      s2_phase[j] <= s1_group.first + pattern + 2'(j);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < LANES; j++) begin
+      logic signed [ADC_W-1:0] near;
+      logic signed [ADC_W-1:0] far;
+      near = $signed(window[WINDOW_IDX_W'(s1_base[j])+WINDOW_IDX_W'(4)]);
+      far  = $signed(window[WINDOW_IDX_W'(s1_base[j])+WINDOW_IDX_W'(5)]);
+      s2_value[j] <= quarter_t'($signed(
+          {1'b0, COSINE[(PHASE_W+1)'(s1_phase[j])]}
+      )) * quarter_t'(near) + quarter_t'($signed(
+          {1'b0, COSINE[(PHASE_W+1)'(PHASES-int'(s1_phase[j]))]}
+      )) * quarter_t'(far);
+    end
+  end
+
+  // PHASE ERROR
+  // With the 2T samples at +A, 0, -A, 0 from pattern phase 0, each bit k adds
+  // v(k) p(k-1) - v(k-1) p(k), where one of the two expected values is zero.
+  // A bit expected at +A or -A with the other sign or zero ends the preamble.
+  quarter_t last_q;  // last bit of the previous group
+  error_t  error;
+  logic    broken;
+  logic    stopped_q;  // the pattern broke since the window opened
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_q <= '0;
+    end else if (s2_valid) begin
+      last_q <= s2_value[LANE_W'(s2_count-1'b1)];
+    end
+  end
+
+  always_comb begin
+    quarter_t current;
+    quarter_t previous;
+    error  = '0;
+    broken = 1'b0;
+    for (int j = 0; j < LANES; j++) begin
+      current  = s2_value[j];
+      previous = (j == 0) ? last_q : s2_value[j-1];
+      if (s2_used[j]) begin
+        case (s2_phase[j])
+          2'd0: begin
+            error  = error - error_t'(previous);
+            broken = broken || current <= 0;
+          end
+          2'd1: error = error + error_t'(current);
+          2'd2: begin
+            error  = error + error_t'(previous);
+            broken = broken || current >= 0;
+          end
+          default: error = error - error_t'(current);
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stopped_q <= 1'b0;
+    end else if (s2_valid) begin
+      stopped_q <= s2_enable && (stopped_q || broken);
+    end
+  end
+
+  // LOOP TERMS
+  // Saturating the proportional term at a quarter sample changes no result,
+  // because the step is clamped to a narrower range.
+  function automatic logic signed [PROP_W-1:0] to_prop(input error_t value,
+                                                       input logic [LOOP_SHIFT_W-1:0] shift);
+    logic signed [ERROR_W+PROP_SHIFT-1:0] shifted;
+    if (shift == '0) return '0;
+    shifted = (ERROR_W + PROP_SHIFT)'(value) <<< PROP_SHIFT;
+    shifted = shifted >>> shift;
+    if (shifted > (ERROR_W + PROP_SHIFT)'(PROP_LIMIT)) return PROP_LIMIT;
+    if (shifted < -(ERROR_W + PROP_SHIFT)'(PROP_LIMIT)) return -PROP_LIMIT;
+    return PROP_W'(shifted);
+  endfunction
+
+  function automatic logic signed [DELTA_W-1:0] to_delta(input error_t value,
+                                                         input logic [LOOP_SHIFT_W-1:0] shift);
+    logic signed [ERROR_W+DELTA_SHIFT-1:0] shifted;
+    if (shift == '0) return '0;
+    shifted = (ERROR_W + DELTA_SHIFT)'(value) <<< DELTA_SHIFT;
+    return DELTA_W'(shifted >>> shift);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acq_stop  <= 1'b0;
+      acq_valid <= 1'b0;
+      acq_prop  <= '0;
+      acq_delta <= '0;
+    end else begin
+      acq_stop  <= s2_valid && s2_enable && !stopped_q && broken;
+      acq_valid <= s2_valid && s2_enable && !stopped_q && !broken;
+      acq_prop  <= (s2_enable && !stopped_q && !broken) ? to_prop(error, kp) : '0;
+      acq_delta <= (s2_enable && !stopped_q && !broken) ? to_delta(error, ki) : '0;
+    end
+  end
+
+endmodule

@@ -1,0 +1,391 @@
+// 2T preamble detection on the output words and the zero-phase estimate.
+module tcr_itr_detect
+  import tcr_pkg::*;
+(
+    input  logic                                clk,
+    input  logic                                rst_n,
+    input  logic                                clear,              // read start
+    input  logic [   OMEGA_W-1:0]               omega,
+    // output words
+    input  logic                                word_valid,
+    input  logic [     LANES-1:0][SAMPLE_W-1:0] word_sample,
+    input  logic                                word_read_start,
+    input  logic                                word_sector_start,
+    input  logic [WORD_IDX_W-1:0]               word_index,
+    // detection
+    output logic                                detect,
+    output logic [WORD_IDX_W-1:0]               detect_word,
+    // zero-phase start
+    output logic                                jump_valid,
+    output logic [   OMEGA_W-1:0]               jump,
+    output logic [           1:0]               pattern             // 2T phase after the jump
+);
+
+  localparam int unsigned RUN_WORDS = 4;
+  localparam int unsigned MIN_AMPLITUDE = 64;  // |C| + |S| of one word, interpolator LSBs
+  localparam int unsigned DFT_W = SAMPLE_W + 3;  // one word's C or S
+  localparam int unsigned SUM_W = DFT_W + $clog2(RUN_WORDS);
+  localparam int unsigned SPREAD_W = SAMPLE_W + 6;
+  localparam int unsigned AMP_W = DFT_W + 1;
+  localparam int unsigned RUN_W = $clog2(RUN_WORDS + 1);
+  localparam int unsigned ANGLE_STEPS = 64;  // a quarter turn, one bit
+  localparam int unsigned OCTANT_STEPS = ANGLE_STEPS / 2;
+  localparam int unsigned INDEX_W = $clog2(OCTANT_STEPS);
+  localparam int unsigned ANGLE_W = $clog2(ANGLE_STEPS + 1);
+  localparam int unsigned TAN_W = 10;
+  localparam int unsigned TAN_SHIFT = 10;  // thresholds are tan times 1024
+  localparam int unsigned MAG_W = SUM_W;
+  localparam int unsigned PRODUCT_W = MAG_W + TAN_W;
+  localparam int unsigned FRAC_W = $clog2(ANGLE_STEPS);
+
+  // round(1024 tan((2i + 1) pi / 256)): octant boundaries halfway between the 64ths of a quarter turn
+  localparam logic [TAN_W-1:0] TAN_LIMIT[OCTANT_STEPS] = '{
+      10'd13,
+      10'd38,
+      10'd63,
+      10'd88,
+      10'd114,
+      10'd139,
+      10'd165,
+      10'd191,
+      10'd217,
+      10'd243,
+      10'd270,
+      10'd297,
+      10'd324,
+      10'd352,
+      10'd381,
+      10'd410,
+      10'd439,
+      10'd469,
+      10'd500,
+      10'd531,
+      10'd564,
+      10'd597,
+      10'd631,
+      10'd666,
+      10'd703,
+      10'd740,
+      10'd779,
+      10'd820,
+      10'd862,
+      10'd905,
+      10'd951,
+      10'd999
+  };
+
+  typedef logic signed [DFT_W-1:0] dft_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  // QUARTER-RATE DFT OF ONE WORD
+  // Lane i of every word is bit 8w + i, so its quarter-rate phase is i mod 4.
+  logic signed [SAMPLE_W-1:0] y[LANES+3];  // y[0] to y[2] are the previous word's last bits
+  logic signed [SAMPLE_W-1:0] last_q[3];
+  dft_t cosine;
+  dft_t sine;
+  logic [SPREAD_W-1:0] spread;  // sum of |y(k) - y(k-2)|
+  logic [SPREAD_W-1:0] residue;  // sum of |y(k) + y(k-2) - y(k-1) - y(k-3)|
+
+  always_comb begin
+    for (int i = 0; i < 3; i++) begin
+      y[i] = word_read_start ? '0 : last_q[i];
+    end
+    for (int i = 0; i < LANES; i++) begin
+      y[i+3] = $signed(word_sample[i]);
+    end
+  end
+
+  always_comb begin
+    logic signed [  SAMPLE_W:0] difference;
+    logic        [  SAMPLE_W:0] magnitude;
+    logic signed [SAMPLE_W+2:0] bend;
+    logic        [SAMPLE_W+2:0] bend_magnitude;
+    cosine  = '0;
+    sine    = '0;
+    spread  = '0;
+    residue = '0;
+    for (int i = 0; i < LANES; i++) begin
+      case (i % 4)
+        0: cosine = cosine + dft_t'(y[i+3]);
+        1: sine = sine + dft_t'(y[i+3]);
+        2: cosine = cosine - dft_t'(y[i+3]);
+        default: sine = sine - dft_t'(y[i+3]);
+      endcase
+      difference = (SAMPLE_W + 1)'(y[i+3]) - (SAMPLE_W + 1)'(y[i+1]);
+      magnitude = difference[SAMPLE_W] ? -difference : difference;
+      spread = spread + SPREAD_W'(magnitude);
+      bend = (SAMPLE_W + 3)'(y[i+3]) + (SAMPLE_W + 3)'(y[i+1]) - (SAMPLE_W + 3)'(y[i+2])
+          - (SAMPLE_W + 3)'(y[i]);
+      bend_magnitude = bend[SAMPLE_W+2] ? -bend : bend;
+      residue = residue + SPREAD_W'(bend_magnitude);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < 3; i++) begin
+        last_q[i] <= '0;
+      end
+    end else if (word_valid) begin
+      for (int i = 0; i < 3; i++) begin
+        last_q[i] <= y[LANES+i];
+      end
+    end
+  end
+
+  logic                  s1_valid;
+  logic                  s1_sector_start;
+  logic [WORD_IDX_W-1:0] s1_word;
+  dft_t                  s1_cosine;
+  dft_t                  s1_sine;
+  logic [  SPREAD_W-1:0] s1_spread;
+  logic [  SPREAD_W-1:0] s1_residue;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      s1_valid        <= 1'b0;
+      s1_sector_start <= 1'b0;
+      s1_word         <= '0;
+      s1_cosine       <= '0;
+      s1_sine         <= '0;
+      s1_spread       <= '0;
+      s1_residue      <= '0;
+    end else begin
+      s1_valid        <= word_valid;
+      s1_sector_start <= word_valid && word_sector_start;
+      s1_word         <= word_index;
+      s1_cosine       <= cosine;
+      s1_sine         <= sine;
+      s1_spread       <= spread;
+      s1_residue      <= residue;
+    end
+  end
+
+  // 2T RUN
+  // A word is 2T-like when its quarter-rate part M is at least 2/5 of its spread
+  // and its residue at most half of it. Spread and residue ignore DC, and every
+  // test is a ratio, so the gain does not matter. Random data passes four words
+  // in a row about once in 50,000 positions.
+  logic [AMP_W-1:0] amplitude;
+  logic             like;
+  logic             armed_q;
+  logic [RUN_W-1:0] run_q;
+  logic [RUN_W-1:0] run_next;
+  dft_t             cosine_q   [RUN_WORDS-1];
+  dft_t             sine_q     [RUN_WORDS-1];
+  sum_t             cosine_sum;
+  sum_t             sine_sum;
+  logic             found;
+
+  assign amplitude = AMP_W'(s1_cosine[DFT_W-1] ? -s1_cosine : s1_cosine)
+      + AMP_W'(s1_sine[DFT_W-1] ? -s1_sine : s1_sine);
+  assign like = amplitude >= AMP_W'(MIN_AMPLITUDE)
+      && (SPREAD_W + 3)'(5) * (SPREAD_W + 3)'(amplitude) >= (SPREAD_W + 3)'(2) * (SPREAD_W + 3)'(s1_spread)
+      && (SPREAD_W + 1)'(2) * (SPREAD_W + 1)'(s1_residue) <= (SPREAD_W + 1)'(s1_spread);
+
+  always_comb begin
+    if (!like) begin
+      run_next = '0;
+    end else if (s1_sector_start) begin
+      run_next = RUN_W'(1);
+    end else if (run_q == RUN_W'(RUN_WORDS)) begin
+      run_next = run_q;
+    end else begin
+      run_next = run_q + 1'b1;
+    end
+  end
+
+  assign found = s1_valid && (armed_q || s1_sector_start) && run_next == RUN_W'(RUN_WORDS);
+
+  always_comb begin
+    cosine_sum = sum_t'(s1_cosine);
+    sine_sum   = sum_t'(s1_sine);
+    for (int w = 0; w < RUN_WORDS - 1; w++) begin
+      cosine_sum = cosine_sum + sum_t'(cosine_q[w]);
+      sine_sum   = sine_sum + sum_t'(sine_q[w]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      armed_q <= 1'b0;
+      run_q   <= '0;
+      for (int w = 0; w < RUN_WORDS - 1; w++) begin
+        cosine_q[w] <= '0;
+        sine_q[w]   <= '0;
+      end
+    end else if (s1_valid) begin
+      armed_q <= (armed_q || s1_sector_start) && !found;
+      run_q <= run_next;
+      cosine_q[0] <= s1_cosine;
+      sine_q[0] <= s1_sine;
+      for (int w = 1; w < RUN_WORDS - 1; w++) begin
+        cosine_q[w] <= cosine_q[w-1];
+        sine_q[w]   <= sine_q[w-1];
+      end
+    end
+  end
+
+  // X and Y are the sums' cosine and minus sine parts, so the 2T phase is atan2(Y, X).
+  sum_t s2_x;
+  sum_t s2_y;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      detect      <= 1'b0;
+      detect_word <= '0;
+      s2_x        <= '0;
+      s2_y        <= '0;
+    end else begin
+      detect <= found;
+      if (found) begin
+        detect_word <= s1_word;
+        s2_x        <= cosine_sum;
+        s2_y        <= -sine_sum;
+      end
+    end
+  end
+
+  // QUADRANT AND OCTANT
+  logic [      1:0] quadrant;
+  logic [MAG_W-1:0] along;
+  logic [MAG_W-1:0] across;
+
+  always_comb begin
+    if (s2_x > 0 && s2_y >= 0) begin
+      quadrant = 2'd0;
+      along    = MAG_W'(s2_x);
+      across   = MAG_W'(s2_y);
+    end else if (s2_x <= 0 && s2_y > 0) begin
+      quadrant = 2'd1;
+      along    = MAG_W'(s2_y);
+      across   = MAG_W'(-s2_x);
+    end else if (s2_x < 0 && s2_y <= 0) begin
+      quadrant = 2'd2;
+      along    = MAG_W'(-s2_x);
+      across   = MAG_W'(-s2_y);
+    end else if (s2_y < 0) begin
+      quadrant = 2'd3;
+      along    = MAG_W'(-s2_y);
+      across   = MAG_W'(s2_x);
+    end else begin
+      quadrant = 2'd0;
+      along    = '0;
+      across   = '0;
+    end
+  end
+
+  // ARCTANGENT
+  // The octant index is the number of thresholds with 1024 a >= T b, a and b the
+  // smaller and larger magnitude. Every fourth threshold is tested first, then
+  // the three below the first one that failed.
+  localparam int unsigned COARSE = OCTANT_STEPS / 4;
+  localparam int unsigned COARSE_W = $clog2(COARSE + 1);
+
+  function automatic logic passes(input logic [MAG_W-1:0] minor, input logic [MAG_W-1:0] major,
+                                  input logic [TAN_W-1:0] limit);
+    return (PRODUCT_W'(minor) << TAN_SHIFT) >= PRODUCT_W'(major) * PRODUCT_W'(limit);
+  endfunction
+
+  logic [MAG_W-1:0] minor;
+  logic [MAG_W-1:0] major;
+  logic [COARSE_W-1:0] coarse;
+
+  assign minor = (across > along) ? along : across;
+  assign major = (across > along) ? across : along;
+
+  always_comb begin
+    coarse = '0;
+    for (int j = 0; j < COARSE; j++) begin
+      if (passes(minor, major, TAN_LIMIT[4*j+3])) begin
+        coarse = coarse + 1'b1;
+      end
+    end
+  end
+
+  logic                s3_valid;
+  logic [COARSE_W-1:0] s3_coarse;
+  logic [   MAG_W-1:0] s3_minor;
+  logic [   MAG_W-1:0] s3_major;
+  logic                s3_upper;
+  logic                s3_zero;
+  logic [         1:0] s3_quadrant;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      s3_valid    <= 1'b0;
+      s3_coarse   <= '0;
+      s3_minor    <= '0;
+      s3_major    <= '0;
+      s3_upper    <= 1'b0;
+      s3_zero     <= 1'b0;
+      s3_quadrant <= '0;
+    end else begin
+      s3_valid <= detect;
+      if (detect) begin
+        s3_coarse   <= coarse;
+        s3_minor    <= minor;
+        s3_major    <= major;
+        s3_upper    <= across > along;
+        s3_zero     <= along == '0;
+        s3_quadrant <= quadrant;
+      end
+    end
+  end
+
+  logic [INDEX_W:0] octant_count;
+
+  always_comb begin
+    octant_count = (INDEX_W + 1)'(s3_coarse) << 2;
+    if (s3_coarse != COARSE_W'(COARSE)) begin
+      for (int i = 0; i < 3; i++) begin
+        if (passes(
+                s3_minor, s3_major, TAN_LIMIT[INDEX_W'(s3_coarse)*INDEX_W'(4)+INDEX_W'(i)]
+            )) begin
+          octant_count = octant_count + 1'b1;
+        end
+      end
+    end
+  end
+
+  logic               s4_valid;
+  logic [ANGLE_W-1:0] s4_angle;
+  logic [        1:0] s4_quadrant;
+
+  // q in 64ths of a quarter turn; the upper octant counts down from 64
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      s4_valid    <= 1'b0;
+      s4_angle    <= '0;
+      s4_quadrant <= '0;
+    end else begin
+      s4_valid <= s3_valid;
+      if (s3_valid) begin
+        s4_angle    <= s3_zero ? '0 : s3_upper ? ANGLE_W'(ANGLE_STEPS) - ANGLE_W'(octant_count)
+            : ANGLE_W'(octant_count);
+        s4_quadrant <= s3_quadrant;
+      end
+    end
+  end
+
+  // JUMP
+  // The jump is d = (64 - q) mod 64 in 64ths of a bit.
+  logic [FRAC_W-1:0] fraction;
+
+  assign fraction = FRAC_W'(ANGLE_W'(ANGLE_STEPS) - s4_angle);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      jump_valid <= 1'b0;
+      jump       <= '0;
+      pattern    <= '0;
+    end else begin
+      jump_valid <= s4_valid;
+      if (s4_valid) begin
+        jump    <= OMEGA_W'(((OMEGA_W + FRAC_W)'(omega) * (OMEGA_W + FRAC_W)'(fraction)) >> FRAC_W);
+        pattern <= s4_quadrant + 2'(s4_angle != '0);
+      end
+    end
+  end
+
+endmodule

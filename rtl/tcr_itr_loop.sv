@@ -1,0 +1,373 @@
+// Loop filter of the timing recovery: step integrator, proportional step, zero-phase jump.
+module tcr_itr_loop
+  import tcr_pkg::*;
+#(
+    localparam int unsigned POS_W    = 5 + NCO_FRAC_W,
+    localparam int unsigned STEPS    = LANES + 1,
+    localparam int unsigned PROP_W   = NCO_FRAC_W,         // proportional step, Q.24
+    localparam int unsigned INT_FRAC = NCO_FRAC_W + 16,    // integrator fraction bits
+    localparam int unsigned DELTA_W  = INT_FRAC + 3,       // integrator increment, Q.40
+    localparam int unsigned ERROR_W  = EQ_W + RESP_W + 6,
+    localparam int unsigned COUNT_W  = $clog2(LANES + 1),
+    localparam int unsigned TAG_W    = 8                   // low bits of a word index
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic load,  // read start
+    input logic [OMEGA_W-1:0] omega,
+    input logic freeze,
+    input logic [LOOP_SHIFT_W-1:0] kp_track,
+    input logic [LOOP_SHIFT_W-1:0] ki_track,
+    // acquisition error, registered in the ADC word before its use
+    input logic acq_valid,
+    input logic signed [PROP_W-1:0] acq_prop,
+    input logic signed [DELTA_W-1:0] acq_delta,
+    // tracking errors, applied TRACK_LAG words after their own
+    input logic clear,  // word 0 of a read
+    input logic out_valid,
+    input logic out_last,  // last word of a read
+    input logic out_sector,  // first word of a sector
+    input logic [WORD_IDX_W-1:0] out_word,
+    input logic error_valid,
+    input logic [TAG_W-1:0] error_tag,
+    input logic signed [ERROR_W-1:0] error,
+    // zero-phase jump
+    input logic [COUNT_W-1:0] count_before,  // bits of the NCO's last group
+    input logic jump_valid,
+    input logic [OMEGA_W-1:0] jump,
+    output logic jump_end,  // the next ADC word takes the last kick
+    // NCO
+    output logic signed [POS_W-1:0] step_mult[STEPS],
+    output logic [OMEGA_W-1:0] kick,
+    output logic [OMEGA_W-1:0] freq
+);
+
+  localparam int unsigned TRACK_LAG = 20;  // words from a tracking error's word to its use
+  localparam int unsigned FIFO_DEPTH = 16;
+  localparam int unsigned PTR_W = $clog2(FIFO_DEPTH);
+  localparam int unsigned INT_W = INT_FRAC + 2;
+  localparam int unsigned SUM_W = INT_W + 2;
+  localparam int unsigned BOUND_W = OMEGA_W + 1;
+  localparam int unsigned PROP_SHIFT = 12;
+  localparam int unsigned DELTA_SHIFT = 20;
+  localparam int unsigned DELTA_WIDE = ERROR_W + DELTA_SHIFT + 2;  // holds the limit as well
+
+  typedef logic signed [POS_W-1:0] pos_t;
+  typedef logic signed [BOUND_W-1:0] bound_t;
+  typedef logic signed [BOUND_W+1:0] excess_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+
+  localparam logic [OMEGA_W-1:0] STEP_MIN = OMEGA_W'(1) << NCO_FRAC_W;
+  localparam logic [OMEGA_W-1:0] STEP_MAX = OMEGA_W'(19_173_961);  // largest Q2.24 below 8/7
+  localparam logic [INT_W-1:0] INT_MIN = INT_W'(STEP_MIN) << (INT_FRAC - NCO_FRAC_W);
+  localparam logic [INT_W-1:0] INT_MAX = ((INT_W'(STEP_MAX) + 1'b1) << (INT_FRAC - NCO_FRAC_W)) - 1'b1;
+  localparam logic signed [PROP_W-1:0] PROP_LIMIT = PROP_W'(1) <<< (NCO_FRAC_W - 2);
+  localparam logic signed [DELTA_W-1:0] DELTA_LIMIT = DELTA_W'(1) <<< (INT_FRAC + 1);
+
+  // Saturation at a quarter sample (proportional) or two samples (integrator)
+  // never changes a result, because the step and the integrator are clamped to
+  // a range narrower than that.
+  function automatic logic signed [PROP_W-1:0] to_prop(input logic signed [ERROR_W-1:0] value,
+                                                       input logic [LOOP_SHIFT_W-1:0] shift);
+    logic signed [ERROR_W+PROP_SHIFT-1:0] shifted;
+    if (shift == '0) return '0;
+    shifted = (ERROR_W + PROP_SHIFT)'(value) <<< PROP_SHIFT;
+    shifted = shifted >>> shift;
+    if (shifted > (ERROR_W + PROP_SHIFT)'(PROP_LIMIT)) return PROP_LIMIT;
+    if (shifted < -(ERROR_W + PROP_SHIFT)'(PROP_LIMIT)) return -PROP_LIMIT;
+    return PROP_W'(shifted);
+  endfunction
+
+  function automatic logic signed [DELTA_W-1:0] to_delta(input logic signed [ERROR_W-1:0] value,
+                                                         input logic [LOOP_SHIFT_W-1:0] shift);
+    logic signed [DELTA_WIDE-1:0] shifted;
+    if (shift == '0) return '0;
+    shifted = DELTA_WIDE'(value) <<< DELTA_SHIFT;
+    shifted = shifted >>> shift;
+    if (shifted > DELTA_WIDE'(DELTA_LIMIT)) return DELTA_LIMIT;
+    if (shifted < -DELTA_WIDE'(DELTA_LIMIT)) return -DELTA_LIMIT;
+    return DELTA_W'(shifted);
+  endfunction
+
+  // TRACKING ERRORS
+  typedef struct packed {
+    logic [TAG_W-1:0]          tag;
+    logic signed [ERROR_W-1:0] error;
+  } entry_t;
+
+  entry_t                       fifo_q        [FIFO_DEPTH];
+  logic        [     PTR_W-1:0] head_q;
+  logic        [     PTR_W-1:0] tail_q;
+  logic        [       PTR_W:0] fill_q;
+  logic        [     TAG_W-1:0] due_tag;
+  logic                         ended_q;
+  logic                         push;
+  logic                         pop;
+  logic                         stale;
+  logic        [WORD_IDX_W-1:0] due_word;
+  logic        [WORD_IDX_W-1:0] sector_word_q;
+  logic        [WORD_IDX_W-1:0] sector_word;
+  logic                         track_valid_q;
+  logic signed [    PROP_W-1:0] track_prop_q;
+  logic signed [   DELTA_W-1:0] track_delta_q;
+
+  assign due_word = out_word - WORD_IDX_W'(TRACK_LAG);
+  assign due_tag = TAG_W'(due_word);
+  assign pop = out_valid && !clear && fill_q != '0 && fifo_q[head_q].tag == due_tag;
+
+  // An error whose word lies before the latest sector start is dropped, so the
+  // loop holds from every sector start.
+  assign sector_word = (out_valid && out_sector) ? out_word : sector_word_q;
+  assign stale = due_word < sector_word;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sector_word_q <= '0;
+    end else begin
+      sector_word_q <= sector_word;
+    end
+  end
+
+  // Errors that arrive after the read's last word never fall due and are dropped.
+  assign push = error_valid && !ended_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      head_q  <= '0;
+      tail_q  <= '0;
+      fill_q  <= '0;
+      ended_q <= 1'b0;
+    end else begin
+      if (push) begin
+        tail_q <= tail_q + 1'b1;
+      end
+      if (pop) begin
+        head_q <= head_q + 1'b1;
+      end
+      fill_q <= fill_q + (PTR_W + 1)'(push) - (PTR_W + 1)'(pop);
+      if (out_valid && out_last) begin
+        ended_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      fifo_q[tail_q] <= '{tag: error_tag, error: error};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      track_valid_q <= 1'b0;
+      track_prop_q  <= '0;
+      track_delta_q <= '0;
+    end else begin
+      track_valid_q <= pop && !stale;
+      track_prop_q  <= (pop && !stale) ? to_prop(fifo_q[head_q].error, kp_track) : '0;
+      track_delta_q <= (pop && !stale) ? to_delta(fifo_q[head_q].error, ki_track) : '0;
+    end
+  end
+
+  // ERROR OF THIS ADC WORD
+  logic                      error_in;
+  logic signed [ PROP_W-1:0] prop_in;
+  logic signed [DELTA_W-1:0] delta_in;
+
+  always_comb begin
+    error_in = acq_valid || track_valid_q;
+    prop_in  = acq_valid ? acq_prop : track_prop_q;
+    delta_in = acq_valid ? acq_delta : track_delta_q;
+  end
+
+  // INTEGRATOR
+  // multiples and bounds of the integrator are one ADC word behind it
+  logic [INT_W-1:0] integ_q;
+  logic [INT_W-1:0] integ_low_q;  // read's omega less 1/256 of it, within the step range
+  logic [INT_W-1:0] integ_high_q;  // read's omega plus 1/256 of it
+  logic [INT_W-1:0] omega_low;
+  logic [INT_W-1:0] omega_high;
+  logic [OMEGA_W-1:0] integ_step;
+  pos_t integ_mult_q[STEPS];
+  bound_t low_q;  // step minimum less the integrator
+  bound_t high_q;  // step maximum less the integrator
+  sum_t integ_sum;
+  logic [INT_W-1:0] integ_next;
+
+  logic [OMEGA_W-1:0] remaining;
+  logic jump_active;
+  excess_t excess;
+  logic use_error;
+  logic [OMEGA_W-1:0] jump_q;  // remainder still to kick
+  logic [OMEGA_W-1:0] jump_next;
+  logic [OMEGA_W-1:0] kick_next;
+
+  assign integ_step = integ_q[INT_FRAC-NCO_FRAC_W+:OMEGA_W];
+  assign integ_sum  = sum_t'(integ_q) + sum_t'(delta_in);
+
+  always_comb begin
+    if (integ_sum < sum_t'(integ_low_q)) begin
+      integ_next = integ_low_q;
+    end else if (integ_sum > sum_t'(integ_high_q)) begin
+      integ_next = integ_high_q;
+    end else begin
+      integ_next = INT_W'(integ_sum);
+    end
+  end
+
+  // The integrator's window covers twice the rate offsets it must track, so
+  // errors of a false 2T detection cannot run it off.
+  assign omega_low  = (INT_W'(omega) << (INT_FRAC - NCO_FRAC_W)) - (INT_W'(omega) << (INT_FRAC - NCO_FRAC_W - 8));
+  assign omega_high = (INT_W'(omega) << (INT_FRAC - NCO_FRAC_W)) + (INT_W'(omega) << (INT_FRAC - NCO_FRAC_W - 8));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      integ_low_q  <= INT_MIN;
+      integ_high_q <= INT_MAX;
+    end else if (load) begin
+      integ_low_q  <= (omega_low < INT_MIN) ? INT_MIN : omega_low;
+      integ_high_q <= (omega_high > INT_MAX) ? INT_MAX : omega_high;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      integ_q <= INT_MIN;
+      low_q   <= '0;
+      high_q  <= '0;
+      for (int j = 0; j < STEPS; j++) begin
+        integ_mult_q[j] <= pos_t'(STEP_MIN) * pos_t'(j);
+      end
+    end else if (load) begin
+      integ_q <= INT_W'(omega) << (INT_FRAC - NCO_FRAC_W);
+      low_q   <= bound_t'(STEP_MIN) - bound_t'(omega);
+      high_q  <= bound_t'(STEP_MAX) - bound_t'(omega);
+      for (int j = 0; j < STEPS; j++) begin
+        integ_mult_q[j] <= pos_t'(omega) * pos_t'(j);
+      end
+    end else begin
+      if (use_error) begin
+        integ_q <= integ_next;
+      end
+      low_q  <= bound_t'(STEP_MIN) - bound_t'(integ_step);
+      high_q <= bound_t'(STEP_MAX) - bound_t'(integ_step);
+      for (int j = 0; j < STEPS; j++) begin
+        integ_mult_q[j] <= pos_t'(integ_step) * pos_t'(j);
+      end
+    end
+  end
+
+  assign freq = integ_step;
+
+  // ZERO-PHASE JUMP
+  // An eighth of the jump goes on every step of one ADC word's group. What that
+  // group's bit count leaves follows as kicks on the last step of the groups
+  // two and more words later. Every addition stays within the room below the
+  // step maximum, which is high_q because the proportional term is then zero.
+  typedef enum logic [1:0] {
+    JUMP_IDLE,
+    JUMP_WAIT,   // the first group's bit count is not known yet
+    JUMP_FIRST,  // remainder after the first group
+    JUMP_REST
+  } jump_state_e;
+
+  jump_state_e               jump_state_q;
+  logic                      jump_start;
+  logic        [OMEGA_W-1:0] jump_eighth;
+  logic        [OMEGA_W-1:0] jump_spread;
+  logic        [OMEGA_W-1:0] rest_seven_q;
+  logic        [OMEGA_W-1:0] rest_eight_q;
+
+  assign jump_start = jump_valid && !freeze;
+  assign jump_eighth = jump >> 3;
+  assign jump_spread = (bound_t'(jump_eighth) > high_q) ? OMEGA_W'(high_q) : jump_eighth;
+  assign remaining   = (jump_state_q == JUMP_FIRST) ?
+      ((count_before == COUNT_W'(LANES)) ? rest_eight_q : rest_seven_q) : jump_q;
+  assign jump_active = jump_start || jump_state_q != JUMP_IDLE;
+  assign excess = excess_t'(remaining) - excess_t'(high_q);
+  assign use_error = error_in && !jump_active && !freeze;
+
+  always_comb begin
+    kick_next = '0;
+    jump_next = remaining;
+    jump_end  = 1'b0;
+    if ((jump_state_q == JUMP_FIRST || jump_state_q == JUMP_REST) && !freeze) begin
+      if (excess > 0) begin
+        kick_next = OMEGA_W'(high_q);
+        jump_next = OMEGA_W'(excess);
+      end else begin
+        kick_next = remaining;
+        jump_next = '0;
+        jump_end  = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || load) begin
+      jump_state_q <= JUMP_IDLE;
+      jump_q       <= '0;
+      rest_seven_q <= '0;
+      rest_eight_q <= '0;
+      kick         <= '0;
+    end else begin
+      kick <= kick_next;
+      case (jump_state_q)
+        JUMP_IDLE: begin
+          if (jump_start) begin
+            jump_state_q <= JUMP_WAIT;
+            rest_seven_q <= jump - OMEGA_W'(7) * jump_spread;
+            rest_eight_q <= jump - OMEGA_W'(8) * jump_spread;
+          end
+        end
+        JUMP_WAIT: jump_state_q <= JUMP_FIRST;
+        default: begin
+          jump_q <= jump_next;
+          if (jump_end) begin
+            jump_state_q <= JUMP_IDLE;
+          end else begin
+            jump_state_q <= JUMP_REST;
+          end
+        end
+      endcase
+    end
+  end
+
+  // STEP MULTIPLES
+  // j times the clamped step is the clamp of j times the sum, so no multiple
+  // waits for the clamp.
+  logic signed [PROP_W-1:0] prop;
+
+  always_comb begin
+    if (jump_start && jump_state_q == JUMP_IDLE) begin
+      prop = PROP_W'(jump_spread);
+    end else if (use_error) begin
+      prop = prop_in;
+    end else begin
+      prop = '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int j = 0; j < STEPS; j++) begin
+        step_mult[j] <= pos_t'(STEP_MIN) * pos_t'(j);
+      end
+    end else if (load) begin
+      for (int j = 0; j < STEPS; j++) begin
+        step_mult[j] <= pos_t'(omega) * pos_t'(j);
+      end
+    end else begin
+      for (int j = 0; j < STEPS; j++) begin
+        if (bound_t'(prop) < low_q) begin
+          step_mult[j] <= pos_t'(STEP_MIN) * pos_t'(j);
+        end else if (bound_t'(prop) > high_q) begin
+          step_mult[j] <= pos_t'(STEP_MAX) * pos_t'(j);
+        end else begin
+          step_mult[j] <= integ_mult_q[j] + pos_t'(prop) * pos_t'(j);
+        end
+      end
+    end
+  end
+
+endmodule
