@@ -510,7 +510,7 @@
     endtask
 
     task automatic test_registers();
-      logic [13:0] undefined[13] = '{14'h00C, 14'h018, 14'h01C, 14'h034, 14'h03C, 14'h044, 14'h07C, 14'h09C,
+      logic [13:0] undefined[13] = '{14'h00C, 14'h018, 14'h01C, 14'h034, 14'h03C, 14'h078, 14'h07C, 14'h09C,
                                       14'h100, 14'h800, 14'hFFC, 14'h2000, 14'h3FFC};
       logic [13:0] unaligned[5] = '{14'h001, 14'h012, 14'h023, 14'h08E, 14'h1001};
       logic [31:0] data;
@@ -530,6 +530,10 @@
       reg_check(REG_ERASE_CFG, ERASE_CFG_RESET, "ERASE_CFG");
       reg_check(REG_LOOP_CFG, 32'h0, "LOOP_CFG");
       reg_check(REG_SYNC_POS, 32'h0, "SYNC_POS");
+      reg_check(REG_LOOP_FREQ, 32'h0100_0000, "LOOP_FREQ");
+      reg_check(REG_EQ_GAIN, 32'h0, "EQ_GAIN");
+      reg_check(REG_EQ_DC, 32'h0, "EQ_DC");
+      for (int t = 0; t < 10; t++) reg_check(REG_EQ_TAP + 14'(4 * t), 32'h0, "EQ_TAP");
       check_counters();
       for (int zone = 0; zone < 16; zone++)
         for (int index = 0; index < 32; index++) begin
@@ -555,7 +559,11 @@
       reg_write(REG_ID, 32'hFFFF_FFFF);
       reg_write(REG_STATUS, 32'hFFFF_FFFF);
       reg_write(REG_SYNC_POS, 32'hFFFF_FFFF);
+      reg_write(REG_LOOP_FREQ, 32'hFFFF_FFFF);
+      reg_write(REG_EQ_GAIN, 32'hFFFF_FFFF);
       reg_check(REG_ID, ID_VALUE, "ID after a write");
+      reg_check(REG_LOOP_FREQ, 32'h0100_0000, "LOOP_FREQ after a write");
+      reg_check(REG_EQ_GAIN, 32'h0, "EQ_GAIN after a write");
       reg_check(REG_STATUS, 32'h1, "STATUS after a write");
       reg_check(REG_SYNC_POS, 32'h0, "SYNC_POS after a write");
 
