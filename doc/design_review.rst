@@ -125,3 +125,30 @@ it yet.
      - medium
      - Total step clamped to [1, 8/7), zero-phase start moves only forward
      - Rule in the specification. Not covered yet: the loop is not built
+   * - S6
+     - A detector error event of two isolated decision errors inside the sync
+       mark is four NRZI differences, so the NRZI correlator misses the mark
+       (seen in ``apb_commit_b2b`` seed 1 at 26 dB)
+     - medium
+     - Distance is the smallest of the NRZI and the NRZ counts of either
+       polarity. The NRZ-only form was reviewed first and rejected, because a
+       run of three errors is three NRZ differences but two NRZI ones
+     - ``apb_commit_b2b`` seed 1, the sync target
+   * - S7
+     - The even and odd parities of an EDC block miss the detector's frequent
+       events (errors at k and k+2, four errors spaced 3 apart), so 14% of
+       error events at BER 1e-3 pass the EDC unflagged
+     - medium
+     - Degree-3 syndrome by powers of x modulo x^3 + x + 1 over bits 0 to
+       199 and fixed columns for the parity word, detecting 96% of events.
+       The first proposal, divisibility by x^3 + x^2 + x + 1, was reviewed and
+       dropped for the stronger check
+     - ``make ber`` (detection share), ``make model-test``
+   * - S8
+     - A decision error on the last bit of a block fails that block, whose
+       codewords are all correct, while the next block passes with a wrong
+       first nibble (the NRZI of its first bit is wrong)
+     - low
+     - None yet. The erasure marker could flag the next block's first symbol
+       when a block fails
+     - Not covered

@@ -183,8 +183,9 @@ Preamble
 Sync mark
    The NRZI pattern ``0xB6CD58`` (binary 1011 0110 1100 1101 0101 1000), sent
    most significant bit first, following the last preamble level. Every
-   24-bit window that ends inside the mark and starts in the preamble differs
-   from it in at least 10 bits, and so does every window of the preamble.
+   24-bit window that starts in the preamble and ends before the mark's last
+   bit differs from the mark in at least 8 NRZI bits, and from its NRZ levels
+   of either polarity in at least 5 bits.
 
 Data field
    215 EDC blocks of 205 bits. A block is 40 modulation codewords of 5 bits
@@ -286,13 +287,23 @@ EDC parity word
 
 Block i (0 to 214) holds codewords 40i to 40i + 39, which carry user nibbles
 40i to 40i + 39, that is symbols 16i to 16i + 15. Its 205 bits are numbered 0
-to 204 within the block. The parity word at bits 200 to 204 is the smallest
-codeword, taken as a 5-bit number, for which the block's NRZ bits on even
-positions and the block's NRZ bits on odd positions each have an even number of
-ones. NRZ levels depend on the magnetization before the block, and for each
-starting level and each parity pair at least three codewords qualify. The
-reader checks both parities of every block on its NRZ decisions. A block whose
-check fails is an EDC failure.
+to 204 within the block, and b_i is the NRZ level of bit i (1 for +1). The
+block's syndrome is the 3-bit value
+
+   S = (Σ_{i=0..199} b_i·x^(204-i) mod (x^3 + x + 1)) XOR (Σ_{i=200..204} b_i·C_(i-200))
+
+where a polynomial a_2·x^2 + a_1·x + a_0 is the value 4a_2 + 2a_1 + a_0, and the
+parity word's bits carry the fixed columns C = (6, 3, 1, 4, 6). The parity word
+at bits 200 to 204 is the smallest codeword, taken as a 5-bit number, that
+makes S = 0. For each level before the parity word and each syndrome of bits
+0 to 199 at least one codeword qualifies. The reader forms S on its NRZ
+decisions, and a block with S ≠ 0 is an EDC failure.
+
+The check detects every error pattern that spans at most 3 bits. At the SNR of
+BER 1e-3 it detected 96% of the detector's error events in the model (``make
+ber``), where the even and odd parities it replaces detected 86%. The columns
+of bits 200 to 204 are not powers of x, because no degree-3 check by powers of
+x can be met by a single codeword from the 16 for every syndrome.
 
 Timing recovery
 ---------------
@@ -790,12 +801,17 @@ Qualification
 
 Search
    Let q be the qualification bit. The mark is searched at every end bit e with
-   q < e ≤ q + ``SYNC_WINDOW``, so the window's last bit is included. With x_k
-   the NRZI of the decisions (x_k = a_k XOR a_{k-1}), the mark matches at e if
-   x_{e-23} ... x_e differ from ``0xB6CD58`` (x_{e-23} against the most
-   significant bit) in at most 2 bits. Where several end bits of one word
-   match, the one with the fewest differences is taken, then the earliest. If
-   no end bit in the window matches, the sector times out at bit q + window.
+   q < e ≤ q + ``SYNC_WINDOW``, so the window's last bit is included. The
+   distance at e is the smallest of three counts: the bits in which the NRZI
+   of the decisions x_{e-23} ... x_e (x_k = a_k XOR a_{k-1}) differ from
+   ``0xB6CD58``, and the bits in which the decisions a_{e-23} ... a_e differ
+   from the mark's NRZ levels written after a level of 0, or from their
+   complement (the first bit against the most significant bit in each case).
+   The mark matches at e if the distance is at most 2, so two decision errors
+   anywhere in the mark, or a run of decision errors, still find it at the
+   exact bit. Where several end bits of one word match, the one with the
+   smallest distance is taken, then the earliest. If no end bit in the window
+   matches, the sector times out at bit q + window.
 
 Data
    The first data bit is D = e + 1, and the field is bits D to D + 44,074.

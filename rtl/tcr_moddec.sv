@@ -30,6 +30,14 @@ module tcr_moddec
   endfunction
 
   // Nibble of a codeword sent MSB first. Bit 4 flags a word outside the code table.
+  // EDC syndrome after one more block bit
+  function automatic logic [EDC_SYN_W-1:0] edc_shift(input logic [EDC_SYN_W-1:0] syndrome,
+                                                     input logic bit_value);
+    logic [EDC_SYN_W:0] next;
+    next = {syndrome, bit_value};
+    return next[EDC_SYN_W] ? next[EDC_SYN_W-1:0] ^ EDC_POLY[EDC_SYN_W-1:0] : next[EDC_SYN_W-1:0];
+  endfunction
+
   function automatic logic [NIBBLE_W:0] decode_word(input cw_t word);
     case (word)
       5'b00001: return 5'd0;
@@ -232,14 +240,12 @@ module tcr_moddec
 
   // DECODE AND EDC BLOCK
   logic [     CW_IDX_W-1:0] cw_idx_q;
-  logic                     even_par_q;
-  logic                     odd_par_q;
+  logic [    EDC_SYN_W-1:0] syndrome_q;
   logic [   BLOCK_BITS-1:0] fill_q;
   logic [BLOCK_NIBBLES-1:0] fill_bad_q;
   rel_t [BLOCK_NIBBLES-1:0] fill_rel_q;
   logic [     CW_IDX_W-1:0] cw_idx_d;
-  logic                     even_par_d;
-  logic                     odd_par_d;
+  logic [    EDC_SYN_W-1:0] syndrome_d;
   logic [   BLOCK_BITS-1:0] fill_d;
   logic [BLOCK_NIBBLES-1:0] fill_bad_d;
   rel_t [BLOCK_NIBBLES-1:0] fill_rel_d;
@@ -251,46 +257,45 @@ module tcr_moddec
 
   always_comb begin
     logic [NIBBLE_W:0] decoded;
-    logic              even_bits;
-    logic              odd_bits;
+    logic [EDC_SYN_W-1:0] final_syndrome;
 
-    decoded    = '0;
-    even_bits  = 1'b0;
-    odd_bits   = 1'b0;
-    cw_idx_d   = c2_first ? '0 : cw_idx_q;
-    even_par_d = c2_first ? 1'b0 : even_par_q;
-    odd_par_d  = c2_first ? 1'b0 : odd_par_q;
-    fill_d     = fill_q;
-    fill_bad_d = fill_bad_q;
-    fill_rel_d = fill_rel_q;
-    load       = 1'b0;
-    load_data  = fill_q;
-    load_bad   = fill_bad_q;
-    load_rel   = fill_rel_q;
-    load_fail  = 1'b0;
+    decoded        = '0;
+    final_syndrome = '0;
+    cw_idx_d       = c2_first ? '0 : cw_idx_q;
+    syndrome_d     = c2_first ? '0 : syndrome_q;
+    fill_d         = fill_q;
+    fill_bad_d     = fill_bad_q;
+    fill_rel_d     = fill_rel_q;
+    load           = 1'b0;
+    load_data      = fill_q;
+    load_bad       = fill_bad_q;
+    load_rel       = fill_rel_q;
+    load_fail      = 1'b0;
 
     for (int w = 0; w < CW_PER_WORD; w++) begin
       if (c2_valid[w]) begin
-        // positions 5c, 5c + 2 and 5c + 4 share the parity of c
-        even_bits = c2_nrz[w][4] ^ c2_nrz[w][2] ^ c2_nrz[w][0];
-        odd_bits  = c2_nrz[w][3] ^ c2_nrz[w][1];
-        if (cw_idx_d[0]) begin
-          even_par_d = even_par_d ^ odd_bits;
-          odd_par_d  = odd_par_d ^ even_bits;
-        end else begin
-          even_par_d = even_par_d ^ even_bits;
-          odd_par_d  = odd_par_d ^ odd_bits;
-        end
         if (cw_idx_d == CW_IDX_W'(BLOCK_NIBBLES)) begin
+          // The parity word's bits carry fixed columns rather than powers of x.
+          final_syndrome = syndrome_d;
+          for (int b = 0; b < CW_W; b++) begin
+            final_syndrome = edc_shift(final_syndrome, 1'b0);
+          end
+          for (int b = 0; b < CW_W; b++) begin
+            if (c2_nrz[w][CW_W-1-b]) begin
+              final_syndrome = final_syndrome ^ EDC_TAIL[EDC_SYN_W*(CW_W-1-b)+:EDC_SYN_W];
+            end
+          end
           load       = 1'b1;
           load_data  = fill_d;
           load_bad   = fill_bad_d;
           load_rel   = fill_rel_d;
-          load_fail  = even_par_d || odd_par_d;
-          even_par_d = 1'b0;
-          odd_par_d  = 1'b0;
+          load_fail  = final_syndrome != '0;
+          syndrome_d = '0;
           cw_idx_d   = '0;
         end else begin
+          for (int b = 0; b < CW_W; b++) begin
+            syndrome_d = edc_shift(syndrome_d, c2_nrz[w][CW_W-1-b]);
+          end
           decoded    = decode_word(c2_word[w]);
           fill_d     = {fill_d[BLOCK_BITS-NIBBLE_W-1:0], decoded[NIBBLE_W-1:0]};
           fill_bad_d = {fill_bad_d[BLOCK_NIBBLES-2:0], decoded[NIBBLE_W]};
@@ -304,16 +309,13 @@ module tcr_moddec
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cw_idx_q   <= '0;
-      even_par_q <= 1'b0;
-      odd_par_q  <= 1'b0;
+      syndrome_q <= '0;
     end else if (c2_abort) begin
       cw_idx_q   <= '0;
-      even_par_q <= 1'b0;
-      odd_par_q  <= 1'b0;
+      syndrome_q <= '0;
     end else begin
       cw_idx_q   <= cw_idx_d;
-      even_par_q <= even_par_d;
-      odd_par_q  <= odd_par_d;
+      syndrome_q <= syndrome_d;
     end
   end
 

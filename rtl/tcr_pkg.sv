@@ -64,6 +64,9 @@ package tcr_pkg;
   localparam int unsigned EDC_BLOCK_BITS = 205;
   localparam int unsigned EDC_BLOCK_WORDS = 40;
   localparam int unsigned CW_W = 5;
+  localparam int unsigned EDC_SYN_W = 3;
+  localparam logic [EDC_SYN_W:0] EDC_POLY = 4'b1011;  // x^3 + x + 1 over block bits 0 to 199
+  localparam logic [CW_W*EDC_SYN_W-1:0] EDC_TAIL = 15'o63146;  // parity word bits 200 to 204
   localparam int unsigned NIBBLE_W = 4;
   localparam int unsigned SYM_W = 10;
   localparam int unsigned DATA_SYMS = 3_280;

@@ -32,6 +32,21 @@ module tcr_sync_corr
     return sum[2] ? 2'd3 : sum[1:0];
   endfunction
 
+  // Mark as NRZ levels after a level of 0; the other polarity is the complement.
+  function automatic logic [SYNC_W-1:0] mark_levels();
+    logic [SYNC_W-1:0] levels;
+    logic              level;
+    level = 1'b0;
+    for (int j = SYNC_W - 1; j >= 0; j--) begin
+      level     = level ^ SYNC_MARK[j];
+      levels[j] = level;
+    end
+    return levels;
+  endfunction
+
+  localparam logic [SYNC_W-1:0] MARK_NRZ = mark_levels();
+  localparam int unsigned FORMS = 3;  // NRZI, NRZ of either polarity
+
   // HISTORY OF EARLIER WORDS
   // Decisions before the read start are taken as level -1 (bit 0).
   logic [  HIST_W-1:0] nrz_hist_q;
@@ -67,18 +82,24 @@ module tcr_sync_corr
   end
 
   // GROUP COUNTS
-  // End lane i takes NRZI bits i + 1 to i + 24, the first against the mark's MSB.
-  sat_t [LANES-1:0][GROUPS-1:0] group_q;
+  // End lane i takes span bits i + 1 to i + 24, the first against the mark's MSB. A run
+  // of decision errors is two NRZI differences whatever its length, and isolated errors
+  // are one NRZ difference each, so a window matches if either form is close enough.
+  sat_t [LANES-1:0][FORMS-1:0][GROUPS-1:0] group_q;
   logic [LANES-1:0] rule_q;
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < LANES; i++) begin
       for (int g = 0; g < GROUPS; g++) begin
-        logic [GROUP_W-1:0] diff;
+        logic [GROUP_W-1:0] diff_nrzi;
+        logic [GROUP_W-1:0] diff_nrz;
         for (int m = 0; m < GROUP_W; m++) begin
-          diff[m] = nrzi[i+1+GROUP_W*g+m] ^ SYNC_MARK[SYNC_W-1-GROUP_W*g-m];
+          diff_nrzi[m] = nrzi[i+1+GROUP_W*g+m] ^ SYNC_MARK[SYNC_W-1-GROUP_W*g-m];
+          diff_nrz[m]  = span[i+1+GROUP_W*g+m] ^ MARK_NRZ[SYNC_W-1-GROUP_W*g-m];
         end
-        group_q[i][g] <= group_count(diff);
+        group_q[i][0][g] <= group_count(diff_nrzi);
+        group_q[i][1][g] <= group_count(diff_nrz);
+        group_q[i][2][g] <= group_count(~diff_nrz);
       end
     end
   end
@@ -101,12 +122,19 @@ module tcr_sync_corr
   // DISTANCE SUM
   always_ff @(posedge clk) begin
     for (int i = 0; i < LANES; i++) begin
-      sat_t total;
-      total = '0;
-      for (int g = 0; g < GROUPS; g++) begin
-        total = sat_add(total, group_q[i][g]);
+      sat_t best;
+      best = 2'd3;
+      for (int f = 0; f < FORMS; f++) begin
+        sat_t total;
+        total = '0;
+        for (int g = 0; g < GROUPS; g++) begin
+          total = sat_add(total, group_q[i][f][g]);
+        end
+        if (total < best) begin
+          best = total;
+        end
       end
-      mark_dist[i] <= total;
+      mark_dist[i] <= best;
     end
     rule_ok <= rule_q;
   end

@@ -9,6 +9,7 @@
 
 #include "tcr_chan_track.h"
 #include "tcr_float.h"
+#include "tcr_code.h"
 #include "tcr_model.h"
 #include "tcr_twin_units.h"
 
@@ -29,7 +30,7 @@ typedef struct {
     long long errors;
     long long events[4]; /* 1, 2, 3 and more bits long */
     long long wrong[4];  /* 1, 2, 3 and more bit errors */
-    long long detected;  /* events that change a parity of their EDC block */
+    long long detected;  /* events that the EDC check of their block detects */
     long long longest;
 } count_t;
 
@@ -37,6 +38,18 @@ static long long track_bits;
 static unsigned char *fixed_decision;
 static unsigned char *fixed_reliability;
 static unsigned char *float_decision;
+
+/* EDC syndrome of a single error at a block position */
+static int edc_column(int position)
+{
+    if (position < EDC_BLOCK_BITS - 5) {
+        int syndrome = tcr_code_edc_step(0, 1);
+        for (int k = position + 1; k < EDC_BLOCK_BITS - 5; k++)
+            syndrome = tcr_code_edc_step(syndrome, 0);
+        return tcr_code_edc_final(syndrome, 0);
+    }
+    return tcr_code_edc_final(0, 1 << (EDC_BLOCK_BITS - 1 - position));
+}
 
 /* ERROR COUNTS */
 static void count_errors(const unsigned char *decision, int delay, count_t *count)
@@ -48,7 +61,7 @@ static void count_errors(const unsigned char *decision, int delay, count_t *coun
         long long wrong = 0;
         long long field = tcr_chan_sector_bit(s, 2);
         long long end = tcr_chan_sector_bit(s, 3);
-        int parity[EDC_SPAN][2];
+        int parity[EDC_SPAN];
         for (long long b = field; b <= end + EVENT_GAP; b++) {
             int error = b <= end && decision[b + delay] != tcr_chan_track_level(b);
             long long block = (b - field) / EDC_BLOCK_BITS;
@@ -64,14 +77,14 @@ static void count_errors(const unsigned char *decision, int delay, count_t *coun
                 }
                 long long first_block = (first - field) / EDC_BLOCK_BITS;
                 if (block - first_block < EDC_SPAN)
-                    parity[block - first_block][position & 1] ^= 1;
+                    parity[block - first_block] ^= edc_column(position);
                 last = b;
                 wrong++;
             } else if (first >= 0 && b - last >= EVENT_GAP) {
                 long long length = last - first + 1;
                 int seen = 0;
                 for (int k = 0; k < EDC_SPAN; k++)
-                    seen |= parity[k][0] | parity[k][1];
+                    seen |= parity[k] != 0;
                 count->detected += seen;
                 count->events[length < 4 ? length - 1 : 3]++;
                 count->wrong[wrong < 4 ? wrong - 1 : 3]++;
@@ -196,7 +209,7 @@ int main(int argc, char **argv)
     printf("events 1 to 3 bits long: %.1f%% (%s); events of 1 to 3 bit errors: %.1f%% (%s)\n",
            100.0 * short_share, short_share > 0.5 ? "dominant" : "not dominant", 100.0 * few_share,
            few_share > 0.5 ? "dominant" : "not dominant");
-    printf("events that change a parity of their EDC block: %lld of %lld (%.1f%%)\n", fixed.detected, events,
+    printf("events that the EDC check of their block detects: %lld of %lld (%.1f%%)\n", fixed.detected, events,
            events ? 100.0 * (double)fixed.detected / (double)events : 0.0);
 
     free(fixed_decision);

@@ -216,7 +216,7 @@ static void write_sector(const struct sector *s)
         replaced[s->faults[f].index] = s->faults[f].word;
 
     for (int block = 0; block < BLOCKS; block++) {
-        int parity[2] = {0, 0};
+        int syndrome = 0;
         int position = 0;
         for (int w = 0; w <= BLOCK_WORDS; w++) {
             int index = block * (BLOCK_WORDS + 1) + w;
@@ -226,10 +226,11 @@ static void write_sector(const struct sector *s)
             else if (w < BLOCK_WORDS)
                 word = tcr_code_word[nibble_of(s, block * BLOCK_WORDS + w)];
             else
-                word = tcr_code_parity_word(level, parity[0], parity[1]);
+                word = tcr_code_parity_word(level, syndrome);
             for (int b = 0; b < WORD_BITS; b++) {
                 level ^= (word >> (WORD_BITS - 1 - b)) & 1;
-                parity[position & 1] ^= level;
+                if (position < BLOCK_WORDS * WORD_BITS)
+                    syndrome = tcr_code_edc_step(syndrome, level);
                 position++;
                 out[n++] = (unsigned char)level;
             }

@@ -77,10 +77,16 @@ static int read_field(int sector, int *symbols_out, int *invalid_words)
 
     *invalid_words = 0;
     for (int block = 0; block < BLOCKS; block++) {
-        int parity[2] = {0, 0};
-        for (int position = 0; position < 205; position++)
-            parity[position & 1] ^= tcr_chan_track_level(first + 205LL * block + position);
-        if (parity[0] || parity[1])
+        int syndrome = 0;
+        int levels = 0;
+        for (int position = 0; position < 205; position++) {
+            int level = tcr_chan_track_level(first + 205LL * block + position);
+            if (position < 200)
+                syndrome = tcr_code_edc_step(syndrome, level);
+            else
+                levels = (levels << 1) | level;
+        }
+        if (tcr_code_edc_final(syndrome, levels))
             edc_failures++;
 
         for (int w = 0; w < 41; w++) {
@@ -246,24 +252,16 @@ static void test_faults(void)
 
     /* block 9 fails exactly when 0x15 is not a qualifying parity word */
     long long block9 = tcr_chan_sector_bit(0, 2) + 205LL * 9;
-    int parity[2] = {0, 0};
+    int syndrome = 0;
     for (int position = 0; position < 200; position++)
-        parity[position & 1] ^= tcr_chan_track_level(block9 + position);
+        syndrome = tcr_code_edc_step(syndrome, tcr_chan_track_level(block9 + position));
     int level = tcr_chan_track_level(block9 + 199);
-    int expected = 0;
-    for (int v = 0; v < 16; v++) {
-        int word = tcr_code_word[v];
-        int even = parity[0], odd = parity[1], nrz = level;
-        for (int b = 0; b < 5; b++) {
-            nrz ^= (word >> (4 - b)) & 1;
-            if (b & 1)
-                odd ^= nrz;
-            else
-                even ^= nrz;
-        }
-        if (word == 0x15)
-            expected = even || odd;
+    int levels = 0;
+    for (int b = 0; b < 5; b++) {
+        level ^= (0x15 >> (4 - b)) & 1;
+        levels = (levels << 1) | level;
     }
+    int expected = tcr_code_edc_final(syndrome, levels) != 0;
     check(edc_failures == expected, "EDC failures after word faults %d, expected %d", edc_failures,
           expected);
 }

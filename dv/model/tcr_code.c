@@ -15,23 +15,40 @@ int tcr_code_decode(int word, int *nibble)
     return 0;
 }
 
-int tcr_code_parity_word(int level, int even_parity, int odd_parity)
+#define EDC_POLY 0xB /* x^3 + x + 1 */
+
+static const int edc_tail[5] = {6, 3, 1, 4, 6};
+
+int tcr_code_edc_step(int syndrome, int level)
+{
+    syndrome = (syndrome << 1) | (level & 1);
+    if (syndrome & 8)
+        syndrome ^= EDC_POLY;
+    return syndrome;
+}
+
+int tcr_code_edc_final(int syndrome, int levels)
+{
+    for (int bit = 0; bit < 5; bit++)
+        syndrome = tcr_code_edc_step(syndrome, 0);
+    for (int bit = 0; bit < 5; bit++)
+        if ((levels >> (4 - bit)) & 1)
+            syndrome ^= edc_tail[bit];
+    return syndrome;
+}
+
+int tcr_code_parity_word(int level, int syndrome)
 {
     int best = -1;
     for (int v = 0; v < 16; v++) {
         int word = tcr_code_word[v];
         int nrz = level;
-        int even = even_parity;
-        int odd = odd_parity;
-        /* bits 200 to 204 of the block: 200, 202 and 204 are even positions */
+        int levels = 0;
         for (int bit = 0; bit < 5; bit++) {
             nrz ^= (word >> (4 - bit)) & 1;
-            if (bit & 1)
-                odd ^= nrz;
-            else
-                even ^= nrz;
+            levels = (levels << 1) | nrz;
         }
-        if (even == 0 && odd == 0 && (best < 0 || word < best))
+        if (tcr_code_edc_final(syndrome, levels) == 0 && (best < 0 || word < best))
             best = word;
     }
     return best;

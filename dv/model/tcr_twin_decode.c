@@ -32,14 +32,18 @@ static void decode_codewords(const unsigned char *field, const unsigned char *re
     int count = 0;
 
     for (int block = 0; block < BLOCKS; block++) {
-        int parity[2] = {0, 0};
+        int syndrome = 0;
+        int levels = 0;
         for (int w = 0; w <= BLOCK_WORDS; w++) {
             int word = 0;
             int lowest = 15;
             for (int b = 0; b < 5; b++) {
                 int level = field[position];
                 word = (word << 1) | (level ^ previous);
-                parity[(5 * w + b) & 1] ^= level;
+                if (w < BLOCK_WORDS)
+                    syndrome = tcr_code_edc_step(syndrome, level);
+                else
+                    levels = (levels << 1) | level;
                 if (reliability[position] < lowest)
                     lowest = reliability[position];
                 previous = level;
@@ -53,7 +57,7 @@ static void decode_codewords(const unsigned char *field, const unsigned char *re
                 count++;
             }
         }
-        out->edc_failed[block] = (unsigned char)(parity[0] | parity[1]);
+        out->edc_failed[block] = (unsigned char)(tcr_code_edc_final(syndrome, levels) != 0);
     }
 }
 

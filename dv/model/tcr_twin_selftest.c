@@ -391,7 +391,8 @@ static void expect_lists(expected_t *e)
     if (cap > 40)
         cap = 40;
     for (int block = 0; block < 215; block++) {
-        int parity[2] = {0, 0};
+        int syndrome = 0;
+        int levels = 0;
         for (int w = 0; w < 41; w++) {
             int word = 0;
             int lowest = 15;
@@ -399,7 +400,10 @@ static void expect_lists(expected_t *e)
                 int n = 205 * block + 5 * w + b;
                 word = (word << 1) | (bit[n] ^ previous);
                 previous = bit[n];
-                parity[(5 * w + b) & 1] ^= bit[n];
+                if (w < 40)
+                    syndrome = tcr_code_edc_step(syndrome, bit[n]);
+                else
+                    levels = (levels << 1) | bit[n];
                 lowest = rel[n] < lowest ? rel[n] : lowest;
             }
             if (w < 40) {
@@ -408,7 +412,7 @@ static void expect_lists(expected_t *e)
                 nibble_score[count++] = lowest;
             }
         }
-        edc_failed[block] = parity[0] | parity[1];
+        edc_failed[block] = tcr_code_edc_final(syndrome, levels) != 0;
     }
 
     for (int p = 0; p < SYMBOLS; p++) {

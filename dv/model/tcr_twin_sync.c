@@ -29,8 +29,34 @@ static void acquire_bit(twin_read_t *read, int64_t bit, int ready)
 }
 
 /* MARK SEARCH */
+/* NRZ levels of the mark after a level of 0; the complement is the other polarity. */
+static uint32_t mark_levels(void)
+{
+    uint32_t levels = 0;
+    int level = 0;
+    for (int j = 23; j >= 0; j--) {
+        level ^= (TWIN_SYNC_MARK >> j) & 1;
+        levels = (levels << 1) | (uint32_t)level;
+    }
+    return levels;
+}
+
+/* The smaller of the NRZI distance and the NRZ distance to either polarity. */
+static int mark_distance(uint32_t nrzi, uint32_t levels)
+{
+    uint32_t mark = mark_levels();
+    int best = __builtin_popcount((nrzi ^ TWIN_SYNC_MARK) & MARK_MASK);
+    int plain = __builtin_popcount((levels ^ mark) & MARK_MASK);
+    int inverted = __builtin_popcount((levels ^ ~mark) & MARK_MASK);
+    if (plain < best)
+        best = plain;
+    if (inverted < best)
+        best = inverted;
+    return best;
+}
+
 static int search_word(twin_read_t *read, int64_t first, int64_t word_last, int ready,
-                       const uint32_t *window)
+                       const uint32_t *window, const uint32_t *levels)
 {
     twin_sync_t *sync = &read->sync;
     int64_t last = sync->qual_bit + sync->search_window;
@@ -41,7 +67,7 @@ static int search_word(twin_read_t *read, int64_t first, int64_t word_last, int 
         last = word_last;
     if (ready) {
         for (int64_t end = first; end <= last; end++) {
-            int errors = __builtin_popcount((window[end & 7] ^ TWIN_SYNC_MARK) & MARK_MASK);
+            int errors = mark_distance(window[end & 7], levels[end & 7]);
             if (errors < best_errors) {
                 best_errors = errors;
                 best = end;
@@ -88,14 +114,17 @@ void twin_sync_word(twin_read_t *read, int64_t word, int ready)
 {
     twin_sync_t *sync = &read->sync;
     uint32_t window[8];
+    uint32_t levels[8];
     int lane = 0;
 
-    /* NRZI windows ending at each bit of the word */
+    /* NRZI and NRZ windows ending at each bit of the word */
     for (int i = 0; i < 8; i++) {
         int64_t bit = 8 * word + i;
         int previous = bit > 0 ? read->decision[RING(bit - 1)] : 0;
         sync->nrzi = ((sync->nrzi << 1) | (uint32_t)(read->decision[RING(bit)] ^ previous)) & MARK_MASK;
+        sync->levels = ((sync->levels << 1) | (uint32_t)read->decision[RING(bit)]) & MARK_MASK;
         window[i] = sync->nrzi;
+        levels[i] = sync->levels;
     }
 
     while (lane < 8) {
@@ -106,7 +135,7 @@ void twin_sync_word(twin_read_t *read, int64_t word, int ready)
             lane++;
             break;
         case SYNC_SEARCH:
-            lane = search_word(read, bit, 8 * word + 7, ready, window);
+            lane = search_word(read, bit, 8 * word + 7, ready, window, levels);
             break;
         case SYNC_DATA:
             data_bit(read, bit);

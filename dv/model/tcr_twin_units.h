@@ -79,7 +79,8 @@ typedef struct {
     int64_t data_first;
     int64_t data_last;
     int mark_level;
-    uint32_t nrzi; /* NRZI of the latest 24 decisions, latest in bit 0 */
+    uint32_t nrzi;   /* NRZI of the latest 24 decisions, latest in bit 0 */
+    uint32_t levels; /* the latest 24 decisions, latest in bit 0 */
     unsigned qual_len;
     unsigned acq_limit;
     unsigned search_window;
