@@ -10,7 +10,7 @@ RTL_F := rtl/tcr.f
 SIM_F := rtl/tcr_sim.f
 MODEL_C := $(filter-out %_selftest.c %_check.c,$(wildcard dv/model/*.c))
 
-.PHONY: all lint test elab synth mutants model-test unit-test top-test ber rs-vectors zone-cases interp-table clean
+.PHONY: all lint test elab synth mutants model-test unit-test top-test ber sync-target rs-vectors zone-cases interp-table clean
 
 all: lint test elab
 
@@ -47,6 +47,12 @@ ber:
 	mkdir -p $(BUILD)/model
 	$(CC) $(CFLAGS) -DTCR_BER_MAIN -Idv/model -Isw -o $(BUILD)/model/ber $(MODEL_C) -lm
 	$(BUILD)/model/ber dv/tests/cases/zone_d20.hex
+
+# Sync target: 2,000 preambles through the twin at the SNR of BER 1e-3
+sync-target:
+	mkdir -p $(BUILD)/model
+	$(CC) $(CFLAGS) -DTCR_SYNC_TARGET_MAIN -Idv/model -Isw -o $(BUILD)/model/sync_target $(MODEL_C) -lm
+	$(BUILD)/model/sync_target dv/tests/cases/zone_d20.hex
 
 unit-test:
 	BUILD=$(BUILD) scripts/run_unit.sh

@@ -516,6 +516,8 @@ an APB write completed in an earlier cycle) or the loop is off. In a frozen
 word P_m = 0, ΔI_m = 0, Z_m = 0, the errors falling in it are dropped, and an
 unfinished jump keeps its rest for the next word that is not frozen. Frozen
 from the read start, the loop keeps σ = ω and the positions of the open loop.
+The loop acts only in the ADC words of the read, through cycle f + 8, and
+errors still due after that are dropped.
 
 .. list-table:: Feedback latencies
    :header-rows: 1
@@ -722,8 +724,11 @@ and word v uses the updated values. The update is made only if:
 - the 2T preamble of the sector that contains word v was detected at w_d, and
   w ≥ w_d + 4;
 - w is not before the change-over word in effect for word v;
-- the loop's freeze bit is clear in the cycle in which word v enters, and its
-  shift field is not zero;
+- the loop's freeze bit is clear when word v enters the equalizer, and its
+  shift field is not zero. Word v enters a few cycles after the last-tap cycle
+  of its last bit, and the exact cycle is not part of this specification, so
+  bits 1 to 3 of ``LOOP_CFG`` should be changed only while no read is active
+  where the adapted values must be predicted;
 - for LMS, w lies in the data field of its sector, from word ⌈D/8⌉ + 4 to word
   ⌊(D + 44,075)/8⌋ - 1, D being the sector's first data bit.
 

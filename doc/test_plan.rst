@@ -18,15 +18,48 @@ port and steps the twin once with the values of the cycle: reset, ADC word,
 
 A read is placed on the track as follows. The test picks the rise cycle r and
 the start phase φ_0, writes φ_0 into the zone, and renders the track so that
-read bit 0 falls a few bits into the first preamble. Read bit k of a zone with
-equalizer delay d then carries track bit b_0 + k − d, where d is the delay
-stated in the zone case file. The bench computes the last-tap cycle c(k) of
-every sector's last data bit from r, φ_0 and ω in exact integer arithmetic, and
-places gate falls and zone changes from it.
+read bit 0 falls a few bits into the first preamble, optionally a fraction of
+a bit off the bit centres and at a rate offset. With the timing loop open (off
+in the zone, or frozen from the rise) read bit k of a zone with equalizer delay
+d carries track bit b_0 + k − d, where d is the delay stated in the zone case
+file, and the bench computes the last-tap cycle c(k) of every sector's last
+data bit from r, φ_0 and ω in exact integer arithmetic.
+
+With the loop closed the zero-phase start moves every later bit forward by up
+to one bit, so the mapping of read bits to track bits is no longer known ahead.
+The bench then estimates c(k) from the track position of the bit, which the
+locked loop samples to within a small fraction of a bit, and takes the exact
+value from the twin where a test needs it. The twin knows c(k) of every bit of
+the next four ADC words, so a gate fall can still be placed on any cycle from
+c(k_last) − 1 on.
 
 Reads use SNR 100 dB, density 2.0, zero rate offset and the d20 zone unless a
 test says otherwise. Zone 0 holds the d20 case and zone 1 the d24 case, both at
-ω of the d20 case.
+ω of the d20 case. The zone cases carry the loop settings of the table below,
+so every test runs with the timing and equalizer loops closed unless it says
+otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - kp_acq
+     - ki_acq
+     - kp_trk
+     - ki_trk
+     - lms_shift
+     - gain_shift
+     - dc_shift
+     - track_delay
+   * - d20, d24
+     - 9
+     - 6
+     - 11
+     - 9
+     - 10
+     - 7
+     - 9
+     - 0
 
 Checks
 ------
@@ -45,9 +78,11 @@ output and removes it at the ``tlast`` beat.
        the previous ``tlast`` acceptance if that comes later. A prediction
        whose cycle passes with ``m_axis_tvalid`` low fails at once.
    * - Latency from the ADC port
-     - The twin's first-beat cycle equals c(k_last) + 1,344 computed by the
-       bench from the read geometry, and the twin's D equals the track
-       position of the data field.
+     - The twin's first-beat cycle equals its c(k_last) + 1,344. With the
+       loop open, c(k_last) and D equal the values from the read geometry.
+       With the loop closed, c(k_last) lies within one cycle of the estimate,
+       and bit D was interpolated within half a bit of the track bit that the
+       first data bit decides.
    * - Data
      - Every byte equals the twin's byte. Where the test expects clean data
        and the twin predicts a pass, it also equals the written byte, so a
@@ -63,8 +98,10 @@ output and removes it at the ``tlast`` beat.
    * - End of test
      - No prediction is left, the counters and ``EVT_STICKY`` over APB equal
        the bench's counts, ``STATUS`` reads idle with ``init_done``, and
-       ``SYNC_POS`` holds D of the last sector when it was delivered. The
-       counters are then cleared and read back as 0.
+       ``SYNC_POS`` holds D of the last sector when it was delivered.
+       ``LOOP_FREQ``, ``EQ_GAIN``, ``EQ_DC`` and ``EQ_TAP`` equal the twin's,
+       unless the last read ended with timing errors still due (see Limits).
+       The counters are then cleared and read back as 0.
    * - Watchdog
      - Every test has a cycle budget, and every wait has a limit. A hang
        stops the run with the step that was waiting.
@@ -118,9 +155,10 @@ Tests
        comparison shows which zone each sector used.
    * - mark_window_end
      - The smallest ``SYNC_WINDOW`` that finds the mark is bisected, each
-       trial checked against the twin. It must place qualification on read
-       bit 175 (first ready word 16, run of 48). With that window the sector
-       is delivered clean, and with one bit less the read times out.
+       trial checked against the twin. The timing loop is frozen from each
+       rise, so qualification must fall on read bit 175 (first ready word 16,
+       run of 48). With that window the sector is delivered clean, and with
+       one bit less the read times out.
    * - timeout_gate_held
      - A mark with 3 bit errors and the gate held through the next sector:
        one timeout, no mark, nothing delivered. A clean read follows.
@@ -130,9 +168,9 @@ Tests
        the third delivered sector only, data intact.
    * - gate_fall_sweep
      - One sector per read, the gate falling 1,500 cycles before c(k_last),
-       1 before, at it, and 1, 2 and 30 cycles after. The first three abort
-       with nothing output, the others are delivered at L. A clean read
-       follows.
+       1 before, at it, and 1, 2 and 30 cycles after, with c(k_last) taken
+       from the twin. The first three abort with nothing output, the others
+       are delivered at L. A clean read follows.
    * - reset_mid_output
      - Reset in the cycle of beat 0, 300 and 511, with an APB read of ``ID``
        and a ``read_gate`` rise in the first cycle after reset. The read
@@ -164,15 +202,72 @@ Tests
        ``pslverr`` on its shadow, a counter cleared in its update cycle and a
        sticky bit cleared in its event cycle, the timeout and abort counters.
    * - random
-     - Two or three reads of one to three sectors with random phases, gaps,
-       zones, zone switches, ready patterns, corrupted symbols, corrupted
-       marks, invalid zones at a back-to-back start and gate falls inside a
-       sector.
+     - Two or three reads of one to three sectors with random phases, rate
+       offsets within ±2,000 ppm, gaps, zones, zone switches, ready patterns,
+       corrupted symbols, corrupted marks, invalid zones at a back-to-back
+       start and gate falls inside a sector.
+   * - rate_offset
+     - Two back-to-back sectors at +2,000 ppm and two at −2,000 ppm, so the
+       gearbox checkers see both ends of the range. ``LOOP_FREQ`` after each
+       read lies within 300 ppm of the written rate.
+   * - half_bit_phase
+     - Bit 0 half a bit off the written bit centres, at 0 and +2,000 ppm.
+   * - front_end
+     - Front-end gain 0.85 and DC offset +1 ADC LSB. ``EQ_GAIN`` ends within
+       5% of the zone gain over 0.85, and ``EQ_DC`` within 1.5 LSB of the
+       offset that the taps and gain in use pass (4 LSB per ADC LSB times the
+       tap sum and gain).
+   * - eq_misset
+     - The zone's taps at 0.8 and gain at 1.2, then taps 2 and 7 at 60% as
+       well. The main tap times the gain ends within 5% of the design, and
+       LMS moves taps 2 and 7 at least 5 LSB towards the design in a sector.
+   * - b2b_phase_step
+     - Two back-to-back sectors at +1,000 ppm, the second written half a bit
+       later (the ADC stream is spliced in the gap from a second rendering).
+   * - loop_freeze
+     - The timing loop frozen in the data field holds ``LOOP_FREQ`` for 1,500
+       cycles, at the twin's value. Frozen from the rise it keeps the open
+       loop's positions (exact geometry) and ``LOOP_FREQ`` at ω. The
+       equalizer loops frozen from the rise keep the zone's taps, gain and
+       DC offset.
+   * - open_loop
+     - ``kp_acq`` and the adaptation shifts at 0: three back-to-back sectors
+       checked against the exact read geometry, ``LOOP_FREQ`` at ω.
+   * - eq_freeze
+     - The equalizer loops frozen in the data field, gain step at shift 6:
+       the registers hold, equal the twin's while frozen, and match it again
+       after the release.
+   * - loop_after_timeout
+     - A mark with 3 bit errors times out after qualification, so tracking
+       runs on to the gate fall. The loop registers at the quiet point must
+       equal the twin's.
+   * - sync_preambles
+     - 24 preambles at 24.06 dB with random phase and offset, each read
+       falling about 300 bits into the data field. Marks, timeouts and
+       ``SYNC_POS`` must equal the twin's, and the misses are listed
+       (``+PREAMBLES=N`` runs more).
 
 A counter is updated at the end of the cycle in which its ``tlast`` beat is
 accepted or its event pulses, so its new value is read from the next cycle
 on. A clearing write completing in that same cycle leaves the update, and so
 does a W1C write of ``EVT_STICKY`` completing in the pulse cycle.
+
+Sync target
+-----------
+
+``tcr_sync_target`` runs 2,000 reads through the twin alone at the SNR at
+which the zone's detector gives BER 1e-3 (24.06 dB for d20 from ``make
+ber``). Each read starts 4 to 24 bits into a 512-bit preamble at a random
+phase and an offset drawn uniformly within ±2,000 ppm, and ends 256 data bits
+after the mark. A mark counts when bit D was interpolated within half a bit of
+the track's first data bit and at most 16 of the next 256 data bits are wrong.
+Every miss is listed with its seed, phase and offset, and classed as no
+qualification, lock lost (bit phase error above 0.25 at the qualification),
+mark errors, or a mark at a wrong bit. The argument ``ideal`` reads on the bit
+centres at the zone's rate with the timing loop frozen, to separate the
+detector's own mark errors from the loops, and ``gap`` starts each read 8 to
+64 bits before the preamble. sync_preambles repeats a reduced set against the
+design.
 
 Running
 -------
@@ -192,5 +287,16 @@ Limits
   ``pslverr`` seen and follows it.
 - The cover points of the checker are counted only where the simulator
   reports them.
-- Timing loop, erasures and soft output are not built, so there are no tests
-  for rate offset, erasure capacity or reliability.
+- The specification does not give the cycle in which a word "enters" for
+  the equalizer freeze bits. The twin takes the cycle of the ADC word that
+  completes the word, r + 20 + A(v). The design takes them about six cycles
+  later, so eq_freeze fails.
+- The design keeps applying the timing errors that are still due when a read
+  ends in a timeout or an abort with tracking running, after the read's last
+  ADC word, and applies them when ``LOOP_CFG`` is cleared between reads. The
+  twin drops them, because the loop acts only in the read's ADC words, so
+  loop_after_timeout fails and the other tests skip the loop registers after
+  such a read.
+- Reads start a few bits into the first preamble. A read that starts in the
+  gap can have its 2T detection straddle the preamble's start, and the
+  sync target measures that case separately.

@@ -32,6 +32,13 @@ BOUNDARY_FILTER = [0, 0, 1, 1, 2]
 ZONE_WORD_BITS = 256
 ZONE_WORDS = 4
 
+# LOOP SETTINGS (timing gain shifts, adaptation step shifts, words from
+# qualification to tracking)
+LOOP_FIELDS = {"kp_acq": ("KP_ACQ", "LOOP_SHIFT", 9), "ki_acq": ("KI_ACQ", "LOOP_SHIFT", 6),
+               "kp_trk": ("KP_TRK", "LOOP_SHIFT", 11), "ki_trk": ("KI_TRK", "LOOP_SHIFT", 9),
+               "lms_shift": ("LMS_SHIFT", "ADAPT_SHIFT", 10), "gain_shift": ("GAIN_SHIFT", "ADAPT_SHIFT", 7),
+               "dc_shift": ("DC_SHIFT", "ADAPT_SHIFT", 9), "track_delay": ("TRACK_DELAY", "TRACK_DELAY", 0)}
+
 # CHECKS
 HIGH_SNR_DB = 30.0
 PREAMBLE_BITS = 512
@@ -479,6 +486,9 @@ def pack(zone, fields):
     put(fields["F_EQ_GAIN"], fields["W_EQ_GAIN"], zone["eq_gain"])
     put(fields["F_EQ_DC"], fields["W_EQ_DC"], 0)
     put(fields["F_SLICE_THR"], fields["W_SLICE_THR"], SLICE_THR)
+    for name, (offset, width, _) in LOOP_FIELDS.items():
+        assert 0 <= zone[name] < 1 << fields["W_" + width]
+        put(fields["F_" + offset], fields["W_" + width], zone[name])
     for m in range(3):
         for j in range(3):
             assert -512 <= zone["det_q"][m, j] <= 511
@@ -509,6 +519,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--regs", default="sw/tcr_regs.h")
     parser.add_argument("--output-dir", default="dv/tests/cases")
+    for name, (_, _, default) in LOOP_FIELDS.items():
+        parser.add_argument("--" + name.replace("_", "-"), type=int, default=default)
     args = parser.parse_args()
 
     fields = load_fields(args.regs)
@@ -539,6 +551,8 @@ def main():
 
     zone = {"omega": omega_q, "eq_tap": codes, "eq_gain": gain, "det_q": q, "det_thr": det_thr,
             "dtab": dtab, "delay": delay, "rel_scale": rel_scale}
+    loop = {name: getattr(args, name) for name in LOOP_FIELDS}
+    zone.update(loop)
 
     # fixed-point check
     results = []
@@ -562,6 +576,7 @@ def main():
     for snr, errors, checked, _ in results:
         label = "no noise" if snr >= NOISE_OFF_DB else f"{snr:g} dB"
         lines.append(f"//   {label}: {errors} bit errors")
+    lines.append("// Loops: " + " ".join(f"{name} {value}" for name, value in loop.items()))
     real_filters, real_thr = real_detector(chosen, thresholds, whiten)
     lines.append("// Real equalizer taps: " + " ".join(f"{t:.9g}" for t in taps))
     lines.append("// Real detector filters: " + " ".join(f"{c:.9g}" for c in real_filters.flatten()))

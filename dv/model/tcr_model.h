@@ -103,6 +103,33 @@ long long tcr_twin_debug_count(int kind);
 /* Cycle numbering: the twin counts calls of tcr_twin_cycle from 0. */
 long long tcr_twin_cycle_count(void);
 
+/* Status registers as they read now: SYNC_POS, LOOP_FREQ, EQ_GAIN, EQ_DC and
+   EQ_TAP t (signed values). */
+long long tcr_twin_sync_pos(void);
+long long tcr_twin_loop_freq(void);
+int tcr_twin_eq_gain(void);
+int tcr_twin_eq_dc(void);
+int tcr_twin_eq_tap(int t);
+
+/* 1 unless the last read ended with timing errors due in ADC words after its
+   last one, which are never applied. */
+int tcr_twin_loop_settled(void);
+
+/* Last-tap cycle c(k) of read bit k of the read in progress: known for the
+   latest 64 bits and for the bits of the next four ADC words (if LOOP_CFG is
+   not written meanwhile), -1 otherwise. */
+long long tcr_twin_bit_cycle(long long bit);
+
+/* Sectors by mark count since reset (sts_seq before the wrap): D, the absolute
+   ADC sample at which bit D was interpolated, and c(k_last) once framed (-1
+   while unknown). */
+long long tcr_twin_sector_first_bit(int mark);
+double tcr_twin_sector_first_sample(int mark);
+long long tcr_twin_sector_last_tap(int mark);
+
+/* c(k_last) of the oldest predicted sector. */
+long long tcr_twin_last_tap_cycle(void);
+
 #ifdef __cplusplus
 }
 #endif

@@ -2,6 +2,7 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "../../sw/tcr_regs.h"
 #include "tcr_model.h"
 #include "tcr_twin_units.h"
 
@@ -20,6 +21,7 @@ typedef struct {
     uint32_t erase_cfg;
     int previous;            /* sector delivered before this one, -1 if none */
     int64_t first_bit;
+    double first_sample;     /* absolute ADC sample of bit D */
     int64_t last_tap_cycle;
     int64_t tlast_cycle;     /* -1 until accepted */
     twin_result_t *result;
@@ -50,6 +52,13 @@ static struct {
     int last_queued;
 
     long long events[EVENT_KINDS];
+    int64_t sync_pos;
+    uint32_t loop_cfg_previous; /* LOOP_CFG in the previous cycle */
+    int loop_settled;           /* no timing error left for after the last read */
+    int64_t loop_freq;
+    int eq_tap[10];
+    int eq_gain;
+    int eq_dc;
     long long internal_errors;
     long long unmatched_tlast;
     int initialized;
@@ -165,9 +174,14 @@ static void tlast_seen(int64_t cycle)
 /* FRAMING HOOKS */
 void twin_on_mark(twin_read_t *read, int64_t first_bit)
 {
-    (void)read;
+    twin_sector_t *s;
+
     twin.read_sector = twin.marks++;
-    sector(twin.read_sector)->first_bit = first_bit;
+    s = sector(twin.read_sector);
+    s->first_bit = first_bit;
+    s->first_sample = 8.0 * (double)(read->start_cycle + TWIN_ITR_START_DELAY) +
+                      (double)read->position[first_bit & (TWIN_BIT_RING - 1)] / 16777216.0;
+    twin.sync_pos = first_bit;
     twin.events[EVT_SYNC_FOUND]++;
 }
 
@@ -204,7 +218,7 @@ void twin_on_sector_end(twin_read_t *read, int64_t last_bit)
     sample_erase_cfg(s);
     twin_decode_field(read->sync.field, read->sync.field_reliability, read->sync.mark_level,
                       s->erase_cfg, s->result);
-    s->last_tap_cycle = twin_last_tap_cycle(read, last_bit);
+    s->last_tap_cycle = twin_stream_bit_cycle(read, last_bit);
     s->frame_state = SECTOR_FRAMED;
     twin.events[EVT_SECTOR_END]++;
 
@@ -250,6 +264,7 @@ static void read_start_request(int zone)
     read->eq_now = fields;
     read->det_now = fields;
     read->timing_valid = 1;
+    twin_stream_loops(read, &fields, 1);
     sync_settings(read);
 }
 
@@ -298,6 +313,27 @@ static void block_reset(void)
     memset(&twin.read, 0, sizeof twin.read);
     twin.request_cycle = -1;
     memset(twin.events, 0, sizeof twin.events);
+    twin.sync_pos = 0;
+    twin.loop_cfg_previous = 0;
+    twin.loop_settled = 1;
+    twin.loop_freq = TCR_LOOP_FREQ_RESET;
+    memset(twin.eq_tap, 0, sizeof twin.eq_tap);
+    twin.eq_gain = 0;
+    twin.eq_dc = 0;
+}
+
+/* Status registers follow the read's loops once it has its fields. */
+static void follow_status(const twin_read_t *read)
+{
+    if (!read->timing_valid)
+        return;
+    twin.loop_freq = read->loop.integ_last >> 16;
+    if (read->next_word == 0)
+        return;
+    for (int t = 0; t < 10; t++)
+        twin.eq_tap[t] = twin_eq_tap(read, t);
+    twin.eq_gain = twin_eq_gain(read);
+    twin.eq_dc = twin_eq_dc(read);
 }
 
 void tcr_twin_reset(void)
@@ -348,10 +384,15 @@ void tcr_twin_cycle(int rst_n, long long adc_word, int read_gate, int zone_sel, 
 
     /* bit stream */
     if (read->active) {
+        read->loop_cfg_before = twin.loop_cfg_previous;
+        read->loop_cfg_now = twin.regs.loop_cfg;
         twin_stream_adc(read, cycle, adc_word);
         twin_stream_advance(read, cycle);
+        follow_status(read);
         if (read->fall_cycle >= 0 && cycle == read->fall_cycle + TWIN_FLUSH_CYCLES) {
             twin_stream_finish(read);
+            if (read->timing_valid)
+                twin.loop_settled = !twin_stream_errors_left(read);
             read->active = 0;
             twin_regs_release(&twin.regs, cycle + 1);
         }
@@ -364,6 +405,7 @@ void tcr_twin_cycle(int rst_n, long long adc_word, int read_gate, int zone_sel, 
         tlast_seen(cycle);
 
     /* register writes take effect after their access cycle */
+    twin.loop_cfg_previous = twin.regs.loop_cfg;
     if (apb_write)
         twin_regs_write(&twin.regs, cycle, (uint32_t)paddr, pwdata, pstrb, pslverr);
 
@@ -513,4 +555,76 @@ long long tcr_twin_debug_count(int kind)
     default:
         return 0;
     }
+}
+
+/* LOOPS AND STATUS REGISTERS */
+long long tcr_twin_sync_pos(void)
+{
+    return twin.sync_pos;
+}
+
+long long tcr_twin_loop_freq(void)
+{
+    return twin.loop_freq;
+}
+
+int tcr_twin_eq_gain(void)
+{
+    return twin.eq_gain;
+}
+
+int tcr_twin_eq_dc(void)
+{
+    return twin.eq_dc;
+}
+
+int tcr_twin_eq_tap(int t)
+{
+    return t >= 0 && t < 10 ? twin.eq_tap[t] : 0;
+}
+
+int tcr_twin_loop_settled(void)
+{
+    return twin.loop_settled;
+}
+
+long long tcr_twin_bit_cycle(long long bit)
+{
+    if (!twin.read.active)
+        return -1;
+    return twin_stream_predict_cycle(&twin.read, bit, twin.regs.loop_cfg);
+}
+
+static twin_sector_t *sector_by_mark(int mark)
+{
+    return mark >= 0 && mark < twin.marks ? &twin.sectors[mark] : NULL;
+}
+
+long long tcr_twin_sector_first_bit(int mark)
+{
+    twin_sector_t *s = sector_by_mark(mark);
+    return s ? s->first_bit : -1;
+}
+
+double tcr_twin_sector_first_sample(int mark)
+{
+    twin_sector_t *s = sector_by_mark(mark);
+    return s ? s->first_sample : -1.0;
+}
+
+long long tcr_twin_sector_last_tap(int mark)
+{
+    twin_sector_t *s = sector_by_mark(mark);
+    return s && s->frame_state == SECTOR_FRAMED ? s->last_tap_cycle : -1;
+}
+
+long long tcr_twin_last_tap_cycle(void)
+{
+    twin_sector_t *s = head();
+    return s ? s->last_tap_cycle : -1;
+}
+
+const twin_read_t *twin_current_read(void)
+{
+    return &twin.read;
 }

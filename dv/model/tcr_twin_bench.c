@@ -25,6 +25,7 @@ void twin_run_detector(const twin_fields_t *fields, int (*adc_sample)(long long)
     read.eq_now = *fields;
     read.det_now = *fields;
     read.timing_valid = 1;
+    twin_stream_loops(&read, fields, 0);
     read.sync.state = SYNC_IDLE;
 
     for (int64_t cycle = 0; 8 * logged < log->bits; cycle++) {

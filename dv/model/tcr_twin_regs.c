@@ -37,11 +37,19 @@ void twin_fields_decode(const twin_zone_t *zone, twin_fields_t *fields)
 
     fields->omega = field_bits(zone, TCR_F_OMEGA, TCR_W_OMEGA);
     fields->start_phase = field_bits(zone, TCR_F_START_PHASE, TCR_W_START_PHASE);
+    fields->kp_acq = (int)field_bits(zone, TCR_F_KP_ACQ, TCR_W_LOOP_SHIFT);
+    fields->ki_acq = (int)field_bits(zone, TCR_F_KI_ACQ, TCR_W_LOOP_SHIFT);
+    fields->kp_trk = (int)field_bits(zone, TCR_F_KP_TRK, TCR_W_LOOP_SHIFT);
+    fields->ki_trk = (int)field_bits(zone, TCR_F_KI_TRK, TCR_W_LOOP_SHIFT);
     for (int t = 0; t < 10; t++)
         fields->eq_tap[t] = field_signed(zone, TCR_F_EQ_TAP(t), TCR_W_EQ_TAP);
     fields->eq_gain = (int)field_bits(zone, TCR_F_EQ_GAIN, TCR_W_EQ_GAIN);
     fields->eq_dc = field_signed(zone, TCR_F_EQ_DC, TCR_W_EQ_DC);
     fields->slice_thr = (int)field_bits(zone, TCR_F_SLICE_THR, TCR_W_SLICE_THR);
+    fields->lms_shift = (int)field_bits(zone, TCR_F_LMS_SHIFT, TCR_W_ADAPT_SHIFT);
+    fields->gain_shift = (int)field_bits(zone, TCR_F_GAIN_SHIFT, TCR_W_ADAPT_SHIFT);
+    fields->dc_shift = (int)field_bits(zone, TCR_F_DC_SHIFT, TCR_W_ADAPT_SHIFT);
+    fields->track_delay = (int)field_bits(zone, TCR_F_TRACK_DELAY, TCR_W_TRACK_DELAY);
 
     for (int m = 0; m < 3; m++)
         for (int j = 0; j < 3; j++)
@@ -147,10 +155,15 @@ static int defined_address(uint32_t addr)
     case TCR_ERASE_CFG:
     case TCR_LOOP_CFG:
     case TCR_SYNC_POS:
+    case TCR_LOOP_FREQ:
+    case TCR_EQ_GAIN:
+    case TCR_EQ_DC:
         return 1;
     default:
         break;
     }
+    if (addr >= TCR_EQ_TAP(0) && addr <= TCR_EQ_TAP(9))
+        return 1;
     if (addr >= TCR_CNT_CORRECTED && addr <= TCR_CNT_ABORT)
         return 1;
     return addr >= TCR_ZONE_SHADOW && addr < TCR_ZONE_ACTIVE + 0x800u;
@@ -210,6 +223,9 @@ void twin_regs_write(twin_regs_t *regs, int64_t cycle, uint32_t addr, uint32_t d
         return;
     case TCR_ERASE_CFG:
         regs->erase_cfg = merge(regs->erase_cfg, data, strb) & 0x3FFFu;
+        return;
+    case TCR_LOOP_CFG:
+        regs->loop_cfg = merge(regs->loop_cfg, data, strb) & 0xFu;
         return;
     default:
         break;

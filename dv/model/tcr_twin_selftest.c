@@ -908,6 +908,189 @@ static int run_suite(uint32_t *part, const char *source, int mtr_detector)
     return bench.failures;
 }
 
+/* CLOSED LOOPS */
+/* The suites above expect the open-loop positions, so they run with the loop
+   fields cleared. */
+static void open_loop(uint32_t *part)
+{
+    put_field(part, TCR_F_KP_ACQ, TCR_W_LOOP_SHIFT, 0);
+    put_field(part, TCR_F_LMS_SHIFT, TCR_W_ADAPT_SHIFT, 0);
+    put_field(part, TCR_F_GAIN_SHIFT, TCR_W_ADAPT_SHIFT, 0);
+    put_field(part, TCR_F_DC_SHIFT, TCR_W_ADAPT_SHIFT, 0);
+}
+
+typedef struct {
+    double ppm;
+    double offset;  /* bit 0 this many bits after a bit centre */
+    double snr;     /* 0 for no noise */
+    int sectors;
+    int seed;
+    int frozen;     /* timing loop frozen from the rise */
+} loop_plan_t;
+
+#define PREDICTIONS 64
+
+/* Output side driven from the twin's own first-beat cycles; each sector is
+   checked against the written data and the track geometry. */
+static int loop_output(const loop_plan_t *plan, double step_samples, int *beats)
+{
+    int checked = 0;
+
+    if (tcr_twin_pending() == 0 || bench.cycle < tcr_twin_first_beat_cycle())
+        return 0;
+    if (++*beats < BEATS)
+        return 0;
+    *beats = 0;
+
+    int seq = tcr_twin_seq();
+    for (int s = 0; s < plan->sectors; s++) {
+        long long data = tcr_chan_sector_bit(s, 2);
+        double slip = (tcr_twin_sector_first_sample(seq) - tcr_chan_bit_sample(data + decision_delay)) / step_samples;
+        if (slip < -0.5 || slip > 0.5)
+            continue;
+        int mismatches = 0;
+        for (int i = 0; i < TWIN_USER_BYTES; i++)
+            mismatches += tcr_twin_byte(i) != tcr_chan_user_byte(s, i);
+        double last = tcr_chan_bit_sample(tcr_chan_sector_bit(s, 3) + decision_delay);
+        long long estimate = ((long long)floor(last) + 4) >> 3;
+        long long last_tap = tcr_twin_last_tap_cycle();
+        check(mismatches == 0 || (plan->snr != 0.0 && tcr_twin_fail()), "closed loop: bytes differing", mismatches, 0);
+        check(plan->snr != 0.0 || !tcr_twin_fail(), "closed loop: sts_fail", tcr_twin_fail(), 0);
+        check(tcr_twin_first_beat_cycle() == last_tap + LATENCY || tcr_twin_first_beat_cycle() == bench.last_tlast + 1,
+              "closed loop: first beat from c(k_last)", tcr_twin_first_beat_cycle(), last_tap + LATENCY);
+        if (plan->frozen) {
+            check(last_tap == estimate, "frozen loop: c(k_last) of the open loop", last_tap, estimate);
+        } else {
+            check(last_tap >= estimate - 1 && last_tap <= estimate + 1, "closed loop: c(k_last) against the track",
+                  last_tap, estimate);
+        }
+        printf("  sector %d: D %lld, %+.3f bits from the track's first data bit, c(k_last) %lld (track %lld), %s\n", s,
+               tcr_twin_first_bit(), slip, last_tap, estimate, tcr_twin_fail() ? "failed" : "decoded");
+        checked = 1;
+        break;
+    }
+    check(checked, "closed loop: delivered sector on a track sector", 0, 1);
+    tcr_twin_pop();
+    bench.last_tlast = bench.cycle;
+    return 1;
+}
+
+static void run_loop_read(const uint32_t *part, const loop_plan_t *plan)
+{
+    long long omega = zone_field(part, TCR_F_OMEGA, TCR_W_OMEGA);
+    long long phase = zone_field(part, TCR_F_START_PHASE, TCR_W_START_PHASE);
+    double step_samples = (double)omega / 16777216.0 / (1.0 + plan->ppm * 1e-6);
+    long long predicted_bit[PREDICTIONS];
+    long long predicted_cycle[PREDICTIONS];
+    int predictions = 0;
+    int mispredicted = 0;
+    int delivered = 0;
+    int beats = 0;
+
+    if (plan->frozen)
+        apb(TCR_LOOP_CFG, TCR_LOOP_FREEZE_TIMING);
+    tcr_chan_reset(plan->seed);
+    double snr = plan->snr < 0.0 ? design_snr : plan->snr > 0.0 ? plan->snr : NOISE_OFF;
+    tcr_chan_set_channel(snr, channel_density, 1.0, 0.0);
+    tcr_chan_set_rate((double)omega / 16777216.0, plan->ppm);
+    tcr_chan_add_gap(300);
+    for (int s = 0; s < plan->sectors; s++) {
+        if (s > 0)
+            tcr_chan_add_gap(64);
+        tcr_chan_add_sector(512, plan->seed * 16 + s);
+    }
+    tcr_chan_add_gap(200);
+
+    /* Read bit k lies plan->offset bits after track bit k + 10 of the first
+       preamble. A read that starts in the gap can see its 2T detection straddle
+       the preamble's start, which the sync target measures separately. */
+    long long start = bench.cycle;
+    double first = 8.0 * (double)(start + 20) + (double)phase / 16777216.0 -
+                   ((double)(tcr_chan_sector_bit(0, 0) + 10) + plan->offset) * step_samples;
+    tcr_chan_render(first);
+    long long last = tcr_chan_bit_sample(tcr_chan_sector_bit(plan->sectors - 1, 3) + decision_delay);
+    long long gate_low = (last + 4) / 8 + 16;
+
+    bench.zone_sel = 0;
+    bench.read_gate = 1;
+    bench.last_tlast = -1;
+    while (bench.cycle < gate_low + LATENCY + 2 * BEATS + 200) {
+        const twin_read_t *read = twin_current_read();
+        if (bench.cycle == gate_low)
+            bench.read_gate = 0;
+
+        /* c(k) three ADC words ahead, against the value once interpolated */
+        if (read->active && read->timing_valid && read->loop.next_bit > 0 && predictions < PREDICTIONS &&
+            bench.cycle % 97 == 0) {
+            long long bit = read->loop.next_bit + 20;
+            long long at = tcr_twin_bit_cycle(bit);
+            if (at >= 0) {
+                predicted_bit[predictions] = bit;
+                predicted_cycle[predictions++] = at;
+            }
+        }
+        for (int i = 0; i < predictions; i++) {
+            if (predicted_bit[i] >= 0 && read->active && predicted_bit[i] < read->loop.next_bit) {
+                mispredicted += tcr_twin_bit_cycle(predicted_bit[i]) != predicted_cycle[i];
+                predicted_bit[i] = -1;
+            }
+        }
+
+        int sync_seen = 0;
+        if (tcr_twin_event_count(0) > bench.seen_given) {
+            sync_seen = 1;
+            bench.seen_given++;
+        }
+        int tlast = loop_output(plan, step_samples, &beats);
+        delivered += tlast;
+        tcr_twin_cycle(1, tcr_chan_adc_word(bench.cycle), bench.read_gate, 0, 0, 0, 0, 0, 0, tlast, sync_seen);
+        bench.cycle++;
+    }
+    check(delivered == plan->sectors, "closed loop: sectors delivered", delivered, plan->sectors);
+    check(predictions > 0 && mispredicted == 0, "closed loop: c(k) predicted ahead and later seen", mispredicted, 0);
+
+    double error = ((double)tcr_twin_loop_freq() / 16777216.0 / step_samples - 1.0) * 1e6;
+    printf("  LOOP_FREQ 0x%07llx, %+.1f ppm from the written rate; EQ_GAIN %d, EQ_DC %d; %d predictions\n",
+           tcr_twin_loop_freq(), error, tcr_twin_eq_gain(), tcr_twin_eq_dc(), predictions);
+    if (plan->frozen) {
+        check(tcr_twin_loop_freq() == omega, "frozen loop: LOOP_FREQ", tcr_twin_loop_freq(), omega);
+        apb(TCR_LOOP_CFG, 0);
+    } else {
+        check(fabs(error) < 300.0, "closed loop: LOOP_FREQ within 300 ppm of the rate", (long long)error, 0);
+    }
+}
+
+static int run_loop_suite(const uint32_t *part, const char *source)
+{
+    static const loop_plan_t plans[] = {
+        {.ppm = 2000.0, .offset = 0.2, .sectors = 2, .seed = 31},
+        {.ppm = -2000.0, .offset = 0.7, .sectors = 2, .seed = 32},
+        {.ppm = 0.0, .offset = 0.5, .sectors = 1, .seed = 33},
+        {.ppm = 1000.0, .offset = 0.4, .snr = -1.0, .sectors = 2, .seed = 34},
+        {.ppm = 0.0, .offset = 0.0, .sectors = 1, .seed = 35, .frozen = 1},
+    };
+
+    memset(&bench, 0, sizeof bench);
+    bench.output_first = -1;
+    bench.last_tlast = -1;
+    printf("closed loops: %s, loop fields from the zone\n", source);
+    tcr_twin_reset();
+    for (int i = 0; i < 4; i++)
+        step(0, 0, 0, 0);
+    idle(70);
+    load_zone_table(0, part);
+    apb(TCR_ZONE_VALID, 1);
+    idle(100);
+    for (size_t i = 0; i < sizeof plans / sizeof plans[0]; i++) {
+        printf("read %zu: %+.0f ppm, bit 0 %.1f bits off a centre%s%s\n", i, plans[i].ppm, plans[i].offset,
+               plans[i].snr < 0.0 ? ", design SNR" : "", plans[i].frozen ? ", timing loop frozen" : "");
+        run_loop_read(part, &plans[i]);
+    }
+    check(tcr_twin_debug_count(1) == 0, "twin internal errors", tcr_twin_debug_count(1), 0);
+    printf("closed loops: %s\n", bench.failures ? "FAIL" : "PASS");
+    return bench.failures;
+}
+
 static int compare_names(const void *a, const void *b)
 {
     return strcmp(*(const char *const *)a, *(const char *const *)b);
@@ -957,7 +1140,11 @@ int main(int argc, char **argv)
             printf("cannot read zone case %s\n", found[i]);
             failures++;
         } else {
+            uint32_t closed[ZONE_PARTS];
+            memcpy(closed, part, sizeof closed);
+            open_loop(part);
             failures += run_suite(part, found[i], 1) != 0;
+            failures += run_loop_suite(closed, found[i]) != 0;
         }
         free(found[i]);
     }

@@ -22,6 +22,7 @@ static void acquire_bit(twin_read_t *read, int64_t bit, int ready)
     if (ready && sync->run >= sync->qual_len) {
         sync->qual_bit = bit;
         sync->state = SYNC_SEARCH;
+        twin_stream_qualified(read, bit);
     } else if (bit - sync->acquire_first + 1 >= (int64_t)sync->acq_limit) {
         sync->state = SYNC_WAIT_GATE_LOW;
         twin_on_timeout(read);
@@ -80,6 +81,7 @@ static int search_word(twin_read_t *read, int64_t first, int64_t word_last, int 
         sync->data_last = best + TWIN_FIELD_BITS;
         sync->mark_level = read->decision[RING(best)];
         sync->state = SYNC_DATA;
+        twin_stream_mark(read, sync->data_first);
         twin_on_mark(read, sync->data_first);
         return (int)(best + 1 - (word_last - 7));
     }

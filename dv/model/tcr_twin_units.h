@@ -21,7 +21,21 @@
 
 #define TWIN_ADC_RING 16
 #define TWIN_BIT_RING 64
+#define TWIN_WORD_RING 32
 #define TWIN_NEVER INT64_MAX
+
+/* TIMING AND EQUALIZER LOOPS */
+#define TWIN_S_MAX 19173961     /* largest Q2.24 step below 8/7 */
+#define TWIN_ERROR_RING 64      /* loop errors by ADC word */
+#define TWIN_SECTOR_HISTORY 4   /* sector records kept per read */
+#define TWIN_ACQ_LATENCY 4      /* group m to ADC word m + 4 */
+#define TWIN_JUMP_LATENCY 12    /* A(w_d) to the jump's first word */
+#define TWIN_TRACK_WORDS 20     /* word w to A(w + 20) + 8 */
+#define TWIN_TRACK_LATENCY 8
+#define TWIN_TRACK_DELAY_MIN 24
+#define TWIN_EQ_WORDS 20        /* result of word v - 20 updates word v */
+#define TWIN_DETECT_RUN 4       /* 2T-like words in a row */
+#define TWIN_LOOP_HORIZON 4     /* ADC words ahead whose steps are known */
 
 /* ZONE FIELDS */
 typedef struct {
@@ -31,10 +45,18 @@ typedef struct {
 typedef struct {
     int64_t omega;
     int64_t start_phase;
+    int kp_acq;
+    int ki_acq;
+    int kp_trk;
+    int ki_trk;
     int eq_tap[10];
     int eq_gain;
     int eq_dc;
     int slice_thr;
+    int lms_shift;
+    int gain_shift;
+    int dc_shift;
+    int track_delay;
     int det_q[3][3];
     int det_thr[2][5];
     int resp[5];
@@ -59,6 +81,7 @@ typedef struct {
     uint32_t sync_acq_limit;
     uint32_t sync_window;
     uint32_t erase_cfg;
+    uint32_t loop_cfg;
     long long pslverr_mismatches;
 } twin_regs_t;
 
@@ -88,6 +111,63 @@ typedef struct {
     unsigned char field_reliability[TWIN_FIELD_BITS];
 } twin_sync_t;
 
+/* TIMING LOOP */
+typedef struct {
+    int64_t word;     /* ADC word it falls in, -1 if none */
+    int64_t source;   /* tracking word, -1 for acquisition */
+    int64_t step;     /* P, Q2.24 */
+    int64_t integral; /* delta I, Q2.40 */
+} twin_loop_error_t;
+
+enum { JUMP_NONE, JUMP_WAIT, JUMP_HOLD, JUMP_KICK };
+enum { ACQ_NONE, ACQ_WAIT, ACQ_RUN };
+
+typedef struct {
+    int on;
+    int kp_acq;
+    int ki_acq;
+    int kp_trk;
+    int ki_trk;
+    int track_delay;
+    int64_t integ_low;
+    int64_t integ_high;
+
+    /* NCO */
+    int64_t word;         /* next ADC word */
+    int64_t position;     /* p of the next bit, Q2.24 */
+    int64_t next_bit;
+    int64_t integ_last;   /* I of the previous ADC word, Q2.40 */
+    int64_t integ_before; /* I two ADC words back */
+    twin_loop_error_t error[TWIN_ERROR_RING];
+
+    /* zero-phase jump */
+    int jump_state;
+    int64_t jump_word;  /* m_z */
+    int64_t jump_total; /* J */
+    int64_t jump_step;  /* x */
+    int64_t jump_rest;  /* R */
+    int64_t jump_end;   /* m_e, -1 until known */
+
+    /* acquisition */
+    int acq_state;
+    int acq_integral; /* ki_acq in use, 0 back-to-back */
+    int rho;
+    int64_t acq_from;
+    int acq_sector;
+} twin_loop_t;
+
+/* SECTORS OF A READ */
+typedef struct {
+    int64_t start;       /* w_s */
+    int64_t detect;      /* w_d, -1 until detected */
+    int64_t track;       /* w_t, -1 until qualified */
+    int64_t data_first;  /* D, -1 until the mark */
+    int64_t end_word;    /* next sector start if the field completes, -1 unknown */
+    int index;           /* sector of the read, from 0 */
+    int first;           /* the read's first sector */
+    int next_known;      /* next record pushed or ruled out */
+} twin_span_t;
+
 /* READ STREAM */
 typedef struct {
     int active;
@@ -98,16 +178,46 @@ typedef struct {
     int ended;
     int64_t omega;
     int64_t phase0;
+    uint32_t loop_cfg_before; /* LOOP_CFG in the previous cycle */
+    uint32_t loop_cfg_now;    /* LOOP_CFG in this cycle */
 
     int8_t adc[TWIN_ADC_RING][8]; /* word w at (w + 1) mod ring */
-    int64_t next_word;            /* next word to interpolate */
+    int64_t next_word;            /* next word to equalize */
 
     int y[TWIN_BIT_RING];
     int z[TWIN_BIT_RING];
+    int v[TWIN_BIT_RING];         /* two-sample value for acquisition */
+    int64_t position[TWIN_BIT_RING];
+    int64_t group[TWIN_BIT_RING]; /* ADC word of the last tap */
     int tentative[TWIN_BIT_RING];
     int decision[TWIN_BIT_RING];
     unsigned char reliability[TWIN_BIT_RING];
     unsigned char gate[TWIN_BIT_RING];
+
+    /* per word */
+    int64_t word_adc[TWIN_WORD_RING]; /* A(w) */
+    int word_resp[TWIN_WORD_RING][5];
+    int word_2t[TWIN_WORD_RING];
+    int word_c[TWIN_WORD_RING];
+    int word_s[TWIN_WORD_RING];
+    unsigned char word_ready[TWIN_WORD_RING];
+    int64_t result_word[TWIN_WORD_RING]; /* word of the result held, -1 if none */
+    int64_t result_gain[TWIN_WORD_RING];
+    int64_t result_dc[TWIN_WORD_RING];
+    int result_lms[TWIN_WORD_RING][10];
+    int64_t result_track[TWIN_WORD_RING];
+    int64_t detect_checked; /* next word for 2T detection */
+
+    twin_loop_t loop;
+    twin_span_t span[TWIN_SECTOR_HISTORY];
+    int spans; /* records pushed in this read */
+
+    /* adaptive equalizer */
+    int adapt_on;
+    int64_t acc_tap[10]; /* Q.16 below each field's LSB */
+    int64_t acc_gain;
+    int64_t acc_dc;
+    int64_t eq_change; /* change-over word in effect */
 
     twin_fields_t eq_now;
     twin_fields_t eq_next;
@@ -127,12 +237,24 @@ typedef struct {
     twin_sync_t sync;
 } twin_read_t;
 
-int64_t twin_last_tap_cycle(const twin_read_t *read, int64_t bit);
 void twin_stream_begin(twin_read_t *read, int64_t cycle);
 void twin_stream_adc(twin_read_t *read, int64_t cycle, long long adc_word);
 void twin_stream_advance(twin_read_t *read, int64_t cycle);
 void twin_stream_finish(twin_read_t *read);
+int twin_stream_errors_left(const twin_read_t *read); /* timing errors due after the last ADC word */
 void twin_stream_sector_start(twin_read_t *read, int64_t last_bit);
+/* Timing from the read start's fields; closed 0 keeps both loops open. */
+void twin_stream_loops(twin_read_t *read, const twin_fields_t *fields, int closed);
+int64_t twin_stream_bit_cycle(const twin_read_t *read, int64_t bit);
+int64_t twin_stream_predict_cycle(const twin_read_t *read, int64_t bit, uint32_t loop_cfg);
+twin_span_t *twin_stream_span(twin_read_t *read, int64_t word);
+void twin_stream_qualified(twin_read_t *read, int64_t bit);
+void twin_stream_mark(twin_read_t *read, int64_t first_bit);
+
+/* Equalizer values in use: taps, gain and DC. */
+int twin_eq_tap(const twin_read_t *read, int t);
+int twin_eq_gain(const twin_read_t *read);
+int twin_eq_dc(const twin_read_t *read);
 
 void twin_sync_word(twin_read_t *read, int64_t word, int ready);
 
@@ -165,6 +287,9 @@ void twin_decode_field(const unsigned char *field, const unsigned char *reliabil
 
 /* Result of the oldest predicted sector, NULL if none. */
 const twin_result_t *twin_head_result(void);
+
+/* The read being followed, for model programs. */
+const twin_read_t *twin_current_read(void);
 
 /* DETECTOR RUNS OUTSIDE THE CYCLE MODEL */
 typedef struct {

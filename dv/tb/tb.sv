@@ -119,6 +119,10 @@ module tb;
   bit ready_burst_on = 1'b1;
   longint stall_from = NEVER;
   longint stall_until = NEVER;
+  // From splice_at on, ADC words come from a second rendering of the track,
+  // which writes the later sectors at another phase.
+  longint splice_at = NEVER;
+  longint splice_words[];
 
   function automatic bit ready_value(longint at);
     if (at >= stall_from && at < stall_until) return 1'b0;
@@ -135,7 +139,9 @@ module tb;
   task automatic drive_inputs();
     while (zone_plan.size() != 0 && zone_plan[0].at <= cycle) zone_now = zone_plan.pop_front().zone;
     rst_n <= !(cycle >= reset_from && cycle < reset_until);
-    adc_data <= 48'(tcr_chan_adc_word(cycle));
+    if (cycle >= splice_at && cycle - splice_at < longint'(splice_words.size()))
+      adc_data <= 48'(splice_words[cycle-splice_at]);
+    else adc_data <= 48'(tcr_chan_adc_word(cycle));
     read_gate <= cycle >= gate_rise_at && cycle < gate_fall_at;
     zone_sel <= 4'(zone_now);
     m_axis_tready <= ready_value(cycle);
@@ -148,11 +154,17 @@ module tb;
   end
 
   // SCOREBOARD STATE
+  // With the timing loop open (off, or frozen from the read start) the read
+  // geometry gives D and c(k_last) exactly. With the loop closed it gives the
+  // track bit that D must decide, and c(k_last) to within one cycle.
   typedef struct {
     int sector;  // track sector
     bit clean;  // bytes must equal the written data
+    bit exact;  // timing loop open
     longint last_tap;  // c(k_last) from the read geometry
-    longint first_bit;  // D
+    longint first_bit;  // D, if exact
+    real first_sample;  // ADC sample of the track bit that bit D decides
+    real bit_period;  // ADC samples per written bit
   } expect_t;
 
   typedef struct {
@@ -163,6 +175,7 @@ module tb;
     bit overrun_before;
     longint first_cycle;
     longint first_bit;
+    longint last_tap;  // c(k_last) of the twin
   } delivered_t;
 
   expect_t expect_by_seq[int];
@@ -183,6 +196,7 @@ module tb;
   int exp_erasures;
   bit exp_overrun_before;
   longint exp_first_bit;
+  longint exp_last_tap;
   longint packet_first_cycle;
 
   // Event counts since the last reset, as the twin keeps them, and since
@@ -259,18 +273,28 @@ module tb;
     exp_erasures = tcr_twin_erasures();
     exp_overrun_before = tcr_twin_overrun_before() != 0;
     exp_first_bit = tcr_twin_first_bit();
+    exp_last_tap = tcr_twin_last_tap_cycle();
     if (expect_by_seq.exists(exp_seq)) begin
       longint from_geometry;
+      real slip;
       packet_registered = 1'b1;
       packet_expect = expect_by_seq[exp_seq];
-      from_geometry = packet_expect.last_tap + LATENCY;
+      from_geometry = exp_last_tap + LATENCY;
       if (last_tlast_cycle >= from_geometry) from_geometry = last_tlast_cycle + 1;
       if (tcr_twin_first_beat_cycle() != from_geometry)
-        fail($sformatf("seq %0d: twin first beat %0d, read geometry gives %0d (c(k_last) %0d)",
-                       exp_seq, tcr_twin_first_beat_cycle(), from_geometry, packet_expect.last_tap));
-      if (exp_first_bit != packet_expect.first_bit)
+        fail($sformatf("seq %0d: twin first beat %0d, its c(k_last) gives %0d", exp_seq,
+                       tcr_twin_first_beat_cycle(), from_geometry));
+      if (packet_expect.exact ? exp_last_tap != packet_expect.last_tap :
+          exp_last_tap < packet_expect.last_tap - 1 || exp_last_tap > packet_expect.last_tap + 1)
+        fail($sformatf("seq %0d: twin c(k_last) %0d, read geometry gives %0d%s", exp_seq, exp_last_tap,
+                       packet_expect.last_tap, packet_expect.exact ? "" : " +/- 1"));
+      if (packet_expect.exact && exp_first_bit != packet_expect.first_bit)
         fail($sformatf("seq %0d: twin D %0d, track gives %0d", exp_seq, exp_first_bit,
                        packet_expect.first_bit));
+      slip = (tcr_twin_sector_first_sample(exp_seq) - packet_expect.first_sample) / packet_expect.bit_period;
+      if (slip < -0.5 || slip > 0.5)
+        fail($sformatf("seq %0d: twin D %0d interpolated %0.2f bits from the track's first data bit",
+                       exp_seq, exp_first_bit, slip));
     end
   endfunction
 
@@ -317,6 +341,7 @@ module tb;
     entry.overrun_before = sts_overrun_before;
     entry.first_cycle = packet_first_cycle;
     entry.first_bit = packet_predicted ? exp_first_bit : -1;
+    entry.last_tap = packet_predicted ? exp_last_tap : -1;
     entry.sector = packet_registered ? packet_expect.sector : -1;
     delivered.push_back(entry);
     $display("cycle %0d: seq %0d delivered, first beat %0d, fail %0d, corrected %0d, erasures %0d, overrun_before %0d, %s",
@@ -591,10 +616,34 @@ module tb;
       longint phase;  // Q0.24
       longint omega;  // Q2.24
       int zone;
+      bit open_loop;  // timing loop off or frozen from the rise
+      real step;  // ADC samples per written bit
     } read_t;
 
     read_t current_read;
     int laid[$];
+
+    // CHANNEL AND LOOP SETTINGS
+    real channel_ppm = 0.0;
+    logic [31:0] loop_cfg_value = '0;
+    longint splice_bit = NEVER;  // first track bit of the second rendering
+    real splice_shift = 0.0;  // its shift in ADC samples
+
+    task automatic set_loop_cfg(logic [31:0] value);
+      reg_write(REG_LOOP_CFG, value);
+      loop_cfg_value = value;
+    endtask
+
+    // Absolute ADC sample of a track bit's centre as the read sees it.
+    function automatic real track_sample(longint track_bit);
+      return tcr_chan_bit_sample(track_bit) + (track_bit >= splice_bit ? splice_shift : 0.0);
+    endfunction
+
+    // Last-tap cycle of the read bit that sits on a track bit with the loop
+    // locked to the bit centres.
+    function automatic longint track_last_tap(longint track_bit);
+      return (longint'($floor(track_sample(track_bit))) + 4) >>> 3;
+    endfunction
 
     function automatic longint last_tap_cycle(read_t geometry, longint read_bit);
       longint position = geometry.phase + read_bit * geometry.omega;
@@ -606,10 +655,34 @@ module tb;
       return track_bit - geometry.first_track_bit + longint'(zone_delay[zone]);
     endfunction
 
+    // c(k_last) of a sector: exact with the loop open, else to within a cycle.
     function automatic longint data_end_cycle(read_t geometry, int sector, int zone = -1);
       if (zone < 0) zone = geometry.zone;
-      return last_tap_cycle(geometry, read_bit(geometry, tcr_chan_sector_bit(sector, 3), zone));
+      if (geometry.open_loop)
+        return last_tap_cycle(geometry, read_bit(geometry, tcr_chan_sector_bit(sector, 3), zone));
+      return track_last_tap(tcr_chan_sector_bit(sector, 3) + longint'(zone_delay[zone]));
     endfunction
+
+    // Exact c(k_last) of the sector with the given mark count, from the twin
+    // once the sector is framed or its last bit is a few cycles ahead. Returns
+    // at least two cycles ahead when called before the estimate.
+    task automatic data_end_exact(int sector, int mark, output longint at, input int zone = -1);
+      longint give_up = data_end_cycle(current_read, sector, zone) + 64;
+      longint last_bit;
+      wait_until_cycle(data_end_cycle(current_read, sector, zone) - 16);
+      while (tcr_twin_event_count(EV_SYNC_FOUND) <= mark) begin
+        if (cycle > give_up) $fatal(1, "watchdog: no mark %0d for sector %0d (step '%s')", mark, sector, step);
+        @(posedge clk);
+      end
+      last_bit = tcr_twin_sector_first_bit(mark) + FIELD_BITS - 1;
+      forever begin
+        at = tcr_twin_sector_last_tap(mark);
+        if (at < 0) at = tcr_twin_bit_cycle(last_bit);
+        if (at >= 0) return;
+        if (cycle > give_up) $fatal(1, "watchdog: c(k_last) of mark %0d never known (step '%s')", mark, step);
+        @(posedge clk);
+      end
+    endtask
 
     // Appends sectors with gaps drawn between gap_low and gap_high bits; laid
     // holds their ids.
@@ -629,7 +702,7 @@ module tb;
     // Starts a read whose bit 0 falls lead bits into the preamble of sector
     // first. The zone's start phase is set to the read phase first. The rise
     // waits for the block to be idle after the previous gate fall.
-    task automatic begin_read(int first, int zone, longint phase, int lead = -1);
+    task automatic begin_read(int first, int zone, longint phase, int lead = -1, real offset = 0.0);
       real first_bit_sample;
       longint rise;
       if (lead < 0) lead = rng.range(4, 24);
@@ -643,13 +716,22 @@ module tb;
       current_read.phase = phase;
       current_read.omega = omega_q;
       current_read.zone = zone < 16 ? zone : 0;
-      first_bit_sample = 8.0 * real'(rise + START_DELAY) + real'(phase) / real'(FRAC_ONE) -
-          real'(current_read.first_track_bit) * real'(omega_q) / real'(FRAC_ONE);
+      current_read.step = real'(omega_q) / real'(FRAC_ONE) / (1.0 + channel_ppm * 1.0e-6);
+      current_read.open_loop = loop_cfg_value[0] ||
+          (zone < 16 && shadow_image[zone][FLD_KP_ACQ+:FLD_LOOP_SHIFT_W] == '0);
+      tcr_chan_set_rate(real'(omega_q) / real'(FRAC_ONE), channel_ppm);
+      first_bit_sample = 8.0 * real'(rise + START_DELAY) + real'(phase) / real'(FRAC_ONE) +
+          (offset - real'(current_read.first_track_bit)) * current_read.step;
       tcr_chan_render(first_bit_sample);
+      splice_at = NEVER;
+      splice_bit = NEVER;
+      splice_shift = 0.0;
       gate_rise_at = rise;
       gate_fall_at = NEVER;
-      $display("cycle %0d: read rises in cycle %0d, zone %0d, phase 0x%06x, bit 0 on track bit %0d", cycle, rise,
-               zone, phase, current_read.first_track_bit);
+      $display("cycle %0d: read rises in cycle %0d, zone %0d, phase 0x%06x, bit 0 on track bit %0d%s", cycle, rise,
+               zone, phase, current_read.first_track_bit,
+               $sformatf("%s%s", offset != 0.0 ? $sformatf(" %0.2f", offset) : "",
+                         channel_ppm != 0.0 ? $sformatf(", rate %0.0f ppm", channel_ppm) : ""));
     endtask
 
     // Sequence number of the next mark, from the twin's count since reset.
@@ -664,8 +746,11 @@ module tb;
       if (zone < 0) zone = current_read.zone;
       entry.sector = sector;
       entry.clean = clean;
-        entry.last_tap = data_end_cycle(current_read, sector, zone);
+      entry.exact = current_read.open_loop;
+      entry.last_tap = data_end_cycle(current_read, sector, zone);
       entry.first_bit = read_bit(current_read, tcr_chan_sector_bit(sector, 2), zone);
+      entry.first_sample = track_sample(tcr_chan_sector_bit(sector, 2) + longint'(zone_delay[zone]));
+      entry.bit_period = current_read.step;
       expect_by_seq[seq & SEQ_MASK] = entry;
     endfunction
 
@@ -718,6 +803,16 @@ module tb;
       reg_check(REG_EVT_STICKY, 32'(sticky_expected), "EVT_STICKY");
     endtask
 
+    // Loop and equalizer registers against the twin, at a quiet point or with
+    // the loops frozen.
+    task automatic check_loop_status(string when, bit timing = 1'b1);
+      if (timing) reg_check(REG_LOOP_FREQ, 32'(tcr_twin_loop_freq()), {"LOOP_FREQ ", when});
+      reg_check(REG_EQ_GAIN, 32'(tcr_twin_eq_gain()) & 32'h3FF, {"EQ_GAIN ", when});
+      reg_check(REG_EQ_DC, 32'(tcr_twin_eq_dc()) & 32'hFF, {"EQ_DC ", when});
+      for (int t = 0; t < 10; t++)
+        reg_check(REG_EQ_TAP + 14'(4 * t), 32'(tcr_twin_eq_tap(t)) & 32'h3FF, $sformatf("EQ_TAP %0d %s", t, when));
+    endtask
+
     task automatic clear_counters();
       logic [13:0] counters[7] = '{REG_CNT_DELIVERED, REG_CNT_FAILED, REG_CNT_CORRECTED, REG_CNT_ERASURES,
                                     REG_CNT_TIMEOUT, REG_CNT_OVERRUN, REG_CNT_ABORT};
@@ -746,6 +841,8 @@ module tb;
       $display("events since reset: %0d marks, %0d timeouts, %0d sector ends, %0d aborts, %0d overruns, %0d zone errors",
                dut_events[0], dut_events[1], dut_events[2], dut_events[3], dut_events[4], dut_events[5]);
       check_counters();
+      if (tcr_twin_loop_settled()) check_loop_status("after the last read");
+      else $display("loop registers not compared: the last read ended with timing errors still due");
       reg_check(REG_STATUS, 32'h1, "STATUS after the last read");
       if (delivered.size() != 0 && delivered[$].first_bit >= 0 && delivered[$].seq == ((seq_now() - 1) & SEQ_MASK))
         reg_check(REG_SYNC_POS, 32'(delivered[$].first_bit), "SYNC_POS");

@@ -61,8 +61,23 @@ package tcr_tb_pkg;
   localparam int FLD_OMEGA_W = 26;
   localparam int FLD_START_PHASE = 26;
   localparam int FLD_START_PHASE_W = 24;
+  localparam int FLD_KP_ACQ = 50;
+  localparam int FLD_LOOP_SHIFT_W = 5;
+  localparam int FLD_EQ_TAP = 70;  // tap t at FLD_EQ_TAP + FLD_EQ_TAP_W * t
+  localparam int FLD_EQ_TAP_W = 10;
+  localparam int FLD_EQ_GAIN = 170;
+  localparam int FLD_EQ_GAIN_W = 10;
   localparam int FLD_EQ_DC = 180;
   localparam int FLD_EQ_DC_W = 8;
+  localparam int FLD_LMS_SHIFT = 196;
+  localparam int FLD_GAIN_SHIFT = 200;
+  localparam int FLD_DC_SHIFT = 204;
+  localparam int FLD_ADAPT_SHIFT_W = 4;
+
+  // LOOP_CFG
+  localparam logic [31:0] FREEZE_TIMING = 32'h1;
+  localparam logic [31:0] FREEZE_EQ = 32'hE;  // gain, DC and LMS
+  localparam int FIELD_BITS = 44_075;
 
   typedef logic [255:0] zone_word_t;
   typedef logic [1023:0] zone_image_t;
@@ -128,6 +143,17 @@ package tcr_tb_pkg;
   import "DPI-C" function longint tcr_twin_first_bit();
   import "DPI-C" function int tcr_twin_event_count(input int kind);
   import "DPI-C" function longint tcr_twin_cycle_count();
+  import "DPI-C" function longint tcr_twin_sync_pos();
+  import "DPI-C" function longint tcr_twin_loop_freq();
+  import "DPI-C" function int tcr_twin_eq_gain();
+  import "DPI-C" function int tcr_twin_eq_dc();
+  import "DPI-C" function int tcr_twin_eq_tap(input int t);
+  import "DPI-C" function int tcr_twin_loop_settled();
+  import "DPI-C" function longint tcr_twin_bit_cycle(input longint bit_index);
+  import "DPI-C" function longint tcr_twin_sector_first_bit(input int mark);
+  import "DPI-C" function real tcr_twin_sector_first_sample(input int mark);
+  import "DPI-C" function longint tcr_twin_sector_last_tap(input int mark);
+  import "DPI-C" function longint tcr_twin_last_tap_cycle();
 
   // RANDOM NUMBERS
   // Drawn here rather than with $urandom so that one seed gives the same

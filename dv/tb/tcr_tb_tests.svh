@@ -14,6 +14,16 @@
         "corrupt_symbol": return 40_000;
         "registers": return 60_000;
         "random": return 90_000;
+        "rate_offset": return 50_000;
+        "half_bit_phase": return 50_000;
+        "front_end": return 35_000;
+        "eq_misset": return 60_000;
+        "b2b_phase_step": return 35_000;
+        "loop_freeze": return 70_000;
+        "open_loop": return 40_000;
+        "eq_freeze": return 30_000;
+        "loop_after_timeout": return 30_000;
+        "sync_preambles": return 40_000;
         default: return 20_000;
       endcase
     endfunction
@@ -148,6 +158,8 @@
       wait_idle();
     endtask
 
+    // The timing loop is frozen from each rise, so the bits lie where the open
+    // loop puts them and the qualification bit follows from the geometry.
     task automatic test_mark_window_end();
       int sector;
       int low = 0;
@@ -156,6 +168,7 @@
       bit found;
       longint mark_end;
       bring_up();
+      set_loop_cfg(FREEZE_TIMING);
       mark_start();
       step = "window bisection";
       lay_sectors(1);
@@ -196,6 +209,7 @@
       schedule_fall(cycle + 40);
       wait_idle();
       reg_write(REG_SYNC_WINDOW, SYNC_WINDOW_RESET);
+      set_loop_cfg('0);
       drain();
       expect_delivered(1);
     endtask
@@ -269,7 +283,13 @@
         begin_read(laid[0], 0, draw_phase());
         seq = seq_now();
         expect_sector(laid[0], seq);
-        schedule_fall(data_end_cycle(current_read, laid[0]) + longint'(offsets[i]));
+        if (offsets[i] < -64) begin
+          schedule_fall(data_end_cycle(current_read, laid[0]) + longint'(offsets[i]));
+        end else begin
+          longint data_end;
+          data_end_exact(laid[0], seq, data_end);
+          schedule_fall(data_end + longint'(offsets[i]));
+        end
         wait_idle();
       end
       drain();
@@ -376,8 +396,12 @@
         longint request = data_end_cycle(current_read, laid[i]) + 8;
         int offset = base_offset + i;
         longint land = request + longint'(offset);
+        longint data_end;
         wait_until_cycle(request - 60);
-        write_stream(land - 24, i % 4);
+        write_stream(land - 30, i % 4);
+        data_end_exact(laid[i], seq + i, data_end, i % 2);
+        request = data_end + 8;
+        land = request + longint'(offset);
         wait_until_cycle(land - 1);
         reg_write(REG_ZONE_COMMIT, 32'h3);
         $display("commit for boundary %0d started %0d, landed %0d cycles from the request", i, land - 1 - request, apb_done_cycle - request);
@@ -410,7 +434,7 @@
       expect_sector(laid[0], seq);
       zone_select_at(data_end_cycle(current_read, laid[0]) + 2, 7);
       end_read_after(laid[2]);
-      expect_zone_error_at(data_end_cycle(current_read, laid[0]) + 8);
+      expect_zone_error_at(tcr_twin_sector_last_tap(seq) + 8);
 
       step = "zone made invalid during a sector";
       lay_sectors(2);
@@ -420,7 +444,7 @@
       wait_until_cycle(data_end_cycle(current_read, laid[0]) - 400);
       set_zone_valid(16'h0002);
       end_read_after(laid[1]);
-      expect_zone_error_at(data_end_cycle(current_read, laid[0]) + 8);
+      expect_zone_error_at(tcr_twin_sector_last_tap(seq) + 8);
       set_zone_valid(16'h0003);
       drain();
       expect_events(EV_ZONE_ERROR, 3);
@@ -432,8 +456,9 @@
     endtask
 
     // LATENCY
-    // The scoreboard checks each first beat against c(k_last) + L from the
-    // read geometry; here reads vary the phase, the rise cycle and the gaps.
+    // The scoreboard checks each first beat against the twin's c(k_last) + L
+    // and that c(k_last) against the read geometry; here reads vary the
+    // phase, the rise cycle and the gaps.
     task automatic test_latency();
       int reads = 3;
       bring_up();
@@ -448,9 +473,9 @@
       expect_delivered(3 * reads);
       for (int i = delivered_at_start; i < delivered.size(); i++) begin
         int seq = delivered[i].seq;
-        if (expect_by_seq.exists(seq) && delivered[i].first_cycle - expect_by_seq[seq].last_tap != LATENCY)
+        if (expect_by_seq.exists(seq) && delivered[i].first_cycle - delivered[i].last_tap != LATENCY)
           fail($sformatf("seq %0d: first beat %0d cycles after the last-tap cycle", seq,
-                         delivered[i].first_cycle - expect_by_seq[seq].last_tap));
+                         delivered[i].first_cycle - delivered[i].last_tap));
       end
     endtask
 
@@ -677,6 +702,7 @@
         int hit = -1;
         step = $sformatf("random read %0d", r);
         tick(rng.range(0, 20));
+        channel_ppm = real'(rng.range(-2000, 2000));
         lay_sectors(count, 64, 300);
         if (rng.chance(30)) begin
           hit = rng.range(0, count - 1);
@@ -703,6 +729,389 @@
         else schedule_fall(data_end_cycle(current_read, laid[count-1], zone) + longint'(rng.range(1, 40)));
         wait_idle();
       end
+      channel_ppm = 0.0;
+    endtask
+
+    // TIMING AND EQUALIZER LOOPS
+    // LOOP_FREQ against the written bit rate, in ADC samples per bit.
+    task automatic check_rate(string what, real tolerance_ppm = 300.0);
+      logic [31:0] freq;
+      real error;
+      reg_read(REG_LOOP_FREQ, freq);
+      error = (real'(freq) / real'(FRAC_ONE) / current_read.step - 1.0) * 1.0e6;
+      $display("%s: LOOP_FREQ 0x%07x, %0.1f ppm from the written rate", what, freq, error);
+      if (error > tolerance_ppm || error < -tolerance_ppm)
+        fail($sformatf("%s: LOOP_FREQ %0.1f ppm from the written rate", what, error));
+    endtask
+
+    function automatic int zone_tap(zone_image_t image, int t);
+      return int'($signed(image[FLD_EQ_TAP+FLD_EQ_TAP_W*t+:FLD_EQ_TAP_W]));
+    endfunction
+
+    function automatic int zone_gain(zone_image_t image);
+      return int'(image[FLD_EQ_GAIN+:FLD_EQ_GAIN_W]);
+    endfunction
+
+    task automatic read_eq(output int taps[10], output int gain, output int dc);
+      logic [31:0] data;
+      for (int t = 0; t < 10; t++) begin
+        reg_read(REG_EQ_TAP + 14'(4 * t), data);
+        taps[t] = int'($signed(data[9:0]));
+      end
+      reg_read(REG_EQ_GAIN, data);
+      gain = int'(data[9:0]);
+      reg_read(REG_EQ_DC, data);
+      dc = int'($signed(data[7:0]));
+    endtask
+
+    // Two sectors a read at each end of the offset range, so the gearbox
+    // checkers see seven and eight bits a cycle at both extremes.
+    task automatic test_rate_offset();
+      real ppm[2] = '{2000.0, -2000.0};
+      bring_up();
+      mark_start();
+      foreach (ppm[i]) begin
+        step = $sformatf("rate %0.0f ppm", ppm[i]);
+        channel_ppm = ppm[i];
+        lay_sectors(2);
+        read_all(0, draw_phase());
+        check_loop_status(step);
+        check_rate(step);
+      end
+      channel_ppm = 0.0;
+      drain();
+      expect_delivered(4);
+      expect_events(EV_SYNC_TIMEOUT, 0);
+    endtask
+
+    // Bit 0 half a bit off the written bit centres, the worst start for the
+    // zero-phase jump, at zero offset and at the top of the range.
+    task automatic test_half_bit_phase();
+      real ppm[2] = '{0.0, 2000.0};
+      bring_up();
+      mark_start();
+      foreach (ppm[i]) begin
+        int seq;
+        step = $sformatf("half-bit phase at %0.0f ppm", ppm[i]);
+        channel_ppm = ppm[i];
+        lay_sectors(2);
+        begin_read(laid[0], 0, draw_phase(), -1, 0.5);
+        seq = seq_now();
+        foreach (laid[s]) expect_sector(laid[s], seq + s);
+        end_read_after(laid[1]);
+        check_rate(step);
+      end
+      channel_ppm = 0.0;
+      drain();
+      expect_delivered(4);
+    endtask
+
+    // Front-end gain 0.85 and DC +1 ADC LSB. The gain loop must raise EQ_GAIN
+    // by about 1/0.85, and the DC loop must cancel the equalized offset,
+    // which is 4 LSB per ADC LSB through the interpolator times the tap sum
+    // and gain in use.
+    task automatic test_front_end();
+      int taps[10];
+      int gain;
+      int dc;
+      int tap_sum = 0;
+      real gain_ratio;
+      real dc_expected;
+      bring_up();
+      mark_start();
+      step = "front-end gain 0.85, DC +1 LSB";
+      tcr_chan_set_channel(100.0, 2.0, 0.85, 1.0);
+      lay_sectors(2);
+      read_all(0, draw_phase());
+      check_loop_status(step);
+      read_eq(taps, gain, dc);
+      foreach (taps[t]) tap_sum += taps[t];
+      gain_ratio = real'(gain) / real'(zone_gain(case_d20)) * 0.85;
+      dc_expected = -4.0 * real'(tap_sum) * real'(gain) / 65536.0;
+      $display("EQ_GAIN %0d (zone %0d, %0.3f of 1/0.85), EQ_DC %0d (expected %0.2f)", gain, zone_gain(case_d20),
+               gain_ratio, dc, dc_expected);
+      if (gain_ratio < 0.95 || gain_ratio > 1.05)
+        fail($sformatf("EQ_GAIN %0d is %0.3f of the zone gain over 0.85", gain, gain_ratio));
+      if (real'(dc) < dc_expected - 1.5 || real'(dc) > dc_expected + 1.5)
+        fail($sformatf("EQ_DC %0d, the offset calls for %0.2f", dc, dc_expected));
+      tcr_chan_set_channel(100.0, 2.0, 1.0, 0.0);
+      drain();
+      expect_delivered(2);
+    endtask
+
+    // Equalizer started away from the design: every tap at 0.8 and the gain
+    // 20% high, then taps 2 and 7 at 60% of the design as well. The gain loop
+    // restores the product of taps and gain, and LMS moves the two taps back
+    // towards the design within a sector.
+    task automatic test_eq_misset();
+      zone_image_t image = with_phase(case_d20, phase_q);
+      zone_image_t shaped;
+      int taps[10];
+      int gain;
+      int dc;
+      real response;
+      bring_up();
+      mark_start();
+      for (int t = 0; t < 10; t++)
+        image[FLD_EQ_TAP+FLD_EQ_TAP_W*t+:FLD_EQ_TAP_W] = FLD_EQ_TAP_W'($rtoi(0.8 * real'(zone_tap(case_d20, t))));
+      image[FLD_EQ_GAIN+:FLD_EQ_GAIN_W] = FLD_EQ_GAIN_W'($rtoi(1.2 * real'(zone_gain(case_d20))));
+      shaped = image;
+      foreach (taps[t])
+        if (t == 2 || t == 7)
+          shaped[FLD_EQ_TAP+FLD_EQ_TAP_W*t+:FLD_EQ_TAP_W] = FLD_EQ_TAP_W'($rtoi(0.6 * real'(zone_tap(image, t))));
+
+      step = "taps at 0.8, gain at 1.2";
+      set_zone(0, image);
+      lay_sectors(2);
+      read_all(0, phase_q);
+      check_loop_status(step);
+      read_eq(taps, gain, dc);
+      response = real'(taps[4] * gain) / real'(zone_tap(case_d20, 4) * zone_gain(case_d20));
+      $display("%s: EQ_GAIN %0d from %0d, main tap times gain %0.3f of the design", step, gain, zone_gain(image),
+               response);
+      if (response < 0.95 || response > 1.05) fail($sformatf("%s: main tap times gain %0.3f of the design", step, response));
+
+      step = "taps 2 and 7 at 60% as well";
+      set_zone(0, shaped);
+      lay_sectors(2);
+      read_all(0, phase_q);
+      check_loop_status(step);
+      read_eq(taps, gain, dc);
+      foreach (taps[t])
+        if (t == 2 || t == 7) begin
+          int start = zone_tap(shaped, t);
+          int goal = zone_tap(image, t);
+          $display("%s: tap %0d %0d, started at %0d, scaled design %0d", step, t, taps[t], start, goal);
+          if ((goal - taps[t]) * (goal - start) <= 0 || (goal > start ? taps[t] - start : start - taps[t]) < 5)
+            fail($sformatf("tap %0d went from %0d to %0d, not towards %0d", t, start, taps[t], goal));
+        end
+      set_zone(0, with_phase(case_d20, phase_q));
+      drain();
+      expect_delivered(4);
+    endtask
+
+    // From splice_at on, the track is rendered again with the given shift, so
+    // the sector and everything after it is written shift bits later. The
+    // splice lies in the middle of the gap before the sector.
+    task automatic splice_before(int sector, real shift_bits, longint stop_cycle);
+      real first = tcr_chan_bit_sample(0);
+      longint bit_index = tcr_chan_sector_bit(sector, 0) - 32;
+      longint at = longint'($floor(tcr_chan_bit_sample(bit_index))) >>> 3;
+      tcr_chan_render(first + shift_bits * current_read.step);
+      splice_words = new[stop_cycle - at];
+      foreach (splice_words[i]) splice_words[i] = tcr_chan_adc_word(at + longint'(i));
+      tcr_chan_render(first);
+      splice_at = at;
+      splice_bit = bit_index;
+      splice_shift = shift_bits * current_read.step;
+    endtask
+
+    // Back-to-back sectors at one rate, the second written half a bit later.
+    // The frequency carries across the gap and the second zero-phase start
+    // takes up the phase step.
+    task automatic test_b2b_phase_step();
+      int seq;
+      bring_up();
+      mark_start();
+      step = "second sector half a bit later, +1,000 ppm";
+      channel_ppm = 1000.0;
+      lay_sectors(2);
+      begin_read(laid[0], 0, draw_phase());
+      splice_before(laid[1], 0.5, data_end_cycle(current_read, laid[1]) + 400);
+      seq = seq_now();
+      foreach (laid[s]) expect_sector(laid[s], seq + s);
+      end_read_after(laid[1]);
+      check_loop_status(step);
+      check_rate(step);
+      channel_ppm = 0.0;
+      drain();
+      expect_delivered(2);
+    endtask
+
+    // LOOP_CFG freeze bits: the timing loop frozen in the data field holds
+    // LOOP_FREQ, frozen from the rise it keeps the open loop's positions and
+    // omega, and the equalizer loops frozen from the rise keep the zone's
+    // values.
+    task automatic test_loop_freeze();
+      int taps[10];
+      int gain;
+      int dc;
+      logic [31:0] freq;
+      logic [31:0] held_freq;
+      int seq;
+      bring_up();
+      mark_start();
+
+      step = "timing loop frozen in the data field";
+      channel_ppm = 500.0;
+      lay_sectors(1);
+      begin_read(laid[0], 0, draw_phase());
+      seq = seq_now();
+      expect_sector(laid[0], seq);
+      wait_event_count(EV_SYNC_FOUND, all_events[EV_SYNC_FOUND] + 1, 2000, "mark before the freeze");
+      tick(1000);
+      set_loop_cfg(FREEZE_TIMING);
+      tick(40);
+      reg_check(REG_LOOP_FREQ, 32'(tcr_twin_loop_freq()), "LOOP_FREQ frozen");
+      reg_read(REG_LOOP_FREQ, held_freq);
+      tick(1500);
+      reg_read(REG_LOOP_FREQ, freq);
+      if (freq != held_freq) fail($sformatf("LOOP_FREQ moved from 0x%07x to 0x%07x while frozen", held_freq, freq));
+      set_loop_cfg('0);
+      end_read_after(laid[0]);
+      check_loop_status("after the freeze");
+      check_rate(step);
+      channel_ppm = 0.0;
+
+      step = "timing loop frozen from the rise";
+      set_loop_cfg(FREEZE_TIMING);
+      lay_sectors(2);
+      read_all(0, draw_phase());
+      reg_check(REG_LOOP_FREQ, 32'(omega_q), "LOOP_FREQ with the timing loop frozen");
+      check_loop_status(step);
+
+      step = "equalizer loops frozen from the rise";
+      set_loop_cfg(FREEZE_EQ);
+      lay_sectors(2);
+      read_all(0, draw_phase());
+      check_loop_status(step);
+      read_eq(taps, gain, dc);
+      foreach (taps[t])
+        if (taps[t] != zone_tap(case_d20, t)) fail($sformatf("EQ_TAP %0d is %0d, zone %0d", t, taps[t], zone_tap(case_d20, t)));
+      if (gain != zone_gain(case_d20) || dc != 0)
+        fail($sformatf("EQ_GAIN %0d and EQ_DC %0d, zone %0d and 0", gain, dc, zone_gain(case_d20)));
+      set_loop_cfg('0);
+      drain();
+      expect_delivered(5);
+    endtask
+
+    // Equalizer loops frozen in the data field: the registers hold and equal
+    // the twin's, which takes the freeze bits in the cycle of the ADC word
+    // that completes a word. The gain step is raised to shift 6 so that
+    // the values in use move within a few words.
+    task automatic test_eq_freeze();
+      zone_image_t image = with_phase(case_d20, phase_q);
+      int taps[10];
+      int gain;
+      int dc;
+      int held_taps[10];
+      int held_gain;
+      int held_dc;
+      int seq;
+      bring_up();
+      image[FLD_GAIN_SHIFT+:FLD_ADAPT_SHIFT_W] = 4'd6;
+      image[FLD_DC_SHIFT+:FLD_ADAPT_SHIFT_W] = 4'd9;
+      set_zone(0, image);
+      mark_start();
+      // The word at which a freeze written during a read takes hold is not
+      // specified, so the loops are frozen before the read starts.
+      step = "equalizer loops frozen through a read";
+      set_loop_cfg(FREEZE_EQ);
+      lay_sectors(1);
+      begin_read(laid[0], 0, draw_phase());
+      seq = seq_now();
+      expect_sector(laid[0], seq);
+      wait_event_count(EV_SYNC_FOUND, all_events[EV_SYNC_FOUND] + 1, 2000, "mark with the loops frozen");
+      tick(1000);
+      check_loop_status("frozen", 1'b0);
+      read_eq(held_taps, held_gain, held_dc);
+      tick(1500);
+      read_eq(taps, gain, dc);
+      if (gain != held_gain || dc != held_dc || taps != held_taps) fail("equalizer registers moved while frozen");
+      end_read_after(laid[0]);
+      drain();
+      expect_delivered(1);
+      set_loop_cfg('0);
+      set_zone(0, with_phase(case_d20, phase_q));
+    endtask
+
+    // A mark with three errors times out after qualification, so tracking
+    // runs on to the gate fall. The loop acts only in the read's ADC words,
+    // so the timing errors still due at the end are never applied.
+    task automatic test_loop_after_timeout();
+      bring_up();
+      mark_start();
+      step = "timeout with tracking to the gate fall";
+      lay_sectors(2);
+      tcr_chan_corrupt_mark(laid[0], 3);
+      begin_read(laid[0], 0, phase_q);
+      end_read_after(laid[0]);
+      if (tcr_twin_loop_settled()) fail("no timing error due after the read; the test misses its case");
+      tick(40);
+      check_loop_status("after the timeout");
+      expect_events(EV_SYNC_TIMEOUT, 1);
+    endtask
+
+    // SYNC TARGET, REDUCED
+    // Preambles at a random phase and offset at the SNR of BER 1e-3, each a
+    // read that falls about 300 bits into the data field. The mark must be found at
+    // the exact bit as the twin predicts, SYNC_POS must hold the twin's D,
+    // and misses are listed. The full count runs in the model alone.
+    task automatic test_sync_preambles();
+      int count = 24;
+      int hits = 0;
+      bring_up();
+      mark_start();
+      void'($value$plusargs("PREAMBLES=%d", count));
+      tcr_chan_set_channel(24.06, 2.0, 1.0, 0.0);
+      for (int i = 0; i < count; i++) begin
+        int found = all_events[EV_SYNC_FOUND];
+        int timeouts = all_events[EV_SYNC_TIMEOUT];
+        int mark = seq_now();
+        real phase = real'(rng.range(0, 999)) / 1000.0;
+        longint give_up;
+        step = $sformatf("preamble %0d", i);
+        channel_ppm = real'(rng.range(-2000, 2000));
+        tcr_chan_reset(seed * 1000 + i);
+        lay_sectors(1);
+        begin_read(laid[0], 0, phase_q, -1, phase);
+        give_up = gate_rise_at + 800;
+        while (all_events[EV_SYNC_FOUND] == found && all_events[EV_SYNC_TIMEOUT] == timeouts) begin
+          if (cycle > give_up) $fatal(1, "watchdog: preamble %0d gave neither a mark nor a timeout", i);
+          @(posedge clk);
+        end
+        if (all_events[EV_SYNC_FOUND] != found) begin
+          real slip = (tcr_twin_sector_first_sample(mark) -
+                       track_sample(tcr_chan_sector_bit(laid[0], 2) + longint'(delay_d20))) / current_read.step;
+          tick(40);
+          schedule_fall(cycle + 1);
+          wait_idle();
+          reg_check(REG_SYNC_POS, 32'(tcr_twin_sync_pos()), "SYNC_POS");
+          if (slip > -0.5 && slip < 0.5) hits++;
+          else $display("miss %0d: phase %0.3f, %0.0f ppm, mark at %0.2f bits", i, phase, channel_ppm, slip);
+        end else begin
+          $display("miss %0d: phase %0.3f, %0.0f ppm, timeout", i, phase, channel_ppm);
+          schedule_fall(cycle + 1);
+          wait_idle();
+        end
+      end
+      $display("sync at the exact bit in %0d of %0d preambles", hits, count);
+      channel_ppm = 0.0;
+      tcr_chan_set_channel(100.0, 2.0, 1.0, 0.0);
+      drain();
+    endtask
+
+    // Loop off through kp_acq = 0 and the adaptation shifts at zero: the
+    // open-loop positions, exact D and c(k_last) from the read geometry.
+    task automatic test_open_loop();
+      zone_image_t image = with_phase(case_d20, phase_q);
+      bring_up();
+      image[FLD_KP_ACQ+:FLD_LOOP_SHIFT_W] = '0;
+      image[FLD_LMS_SHIFT+:FLD_ADAPT_SHIFT_W] = '0;
+      image[FLD_GAIN_SHIFT+:FLD_ADAPT_SHIFT_W] = '0;
+      image[FLD_DC_SHIFT+:FLD_ADAPT_SHIFT_W] = '0;
+      set_zone(0, image);
+      mark_start();
+      step = "loop off";
+      ready_mode = READY_RANDOM;
+      ready_percent = 80;
+      lay_sectors(3);
+      read_all(0, phase_q);
+      reg_check(REG_LOOP_FREQ, 32'(omega_q), "LOOP_FREQ with the loop off");
+      check_loop_status(step);
+      drain();
+      expect_delivered(3);
+      set_zone(0, with_phase(case_d20, phase_q));
     endtask
 
     task automatic run_test();
@@ -721,6 +1130,16 @@
         "corrupt_symbol": test_corrupt_symbol();
         "registers": test_registers();
         "random": test_random();
+        "rate_offset": test_rate_offset();
+        "half_bit_phase": test_half_bit_phase();
+        "front_end": test_front_end();
+        "eq_misset": test_eq_misset();
+        "b2b_phase_step": test_b2b_phase_step();
+        "loop_freeze": test_loop_freeze();
+        "open_loop": test_open_loop();
+        "eq_freeze": test_eq_freeze();
+        "loop_after_timeout": test_loop_after_timeout();
+        "sync_preambles": test_sync_preambles();
         default: $fatal(1, "unknown test %s", test_name);
       endcase
     endtask
