@@ -108,3 +108,58 @@ first-beat cycle. Slot ownership is decided at the port-visible
 case file (single and back-to-back sectors, a zone switch, symbol errors,
 aborts at the exact boundary, an invalid zone, a dropped sector, mark errors and
 a reset), and the RS check.
+
+Timing and equalizer loops
+--------------------------
+
+The twin follows the timing loop one ADC word at a time: the step from the
+integrator two words back and the word's proportional term, the kick and the
+clamps, the 2T detection, the zero-phase jump, Mueller-Muller acquisition on
+the two-sample values, and tracking on the equalized samples and decisions. It
+takes the freeze bits as written over APB. The equalizer keeps its
+accumulators and updates each word from the result of the word 20 words back.
+The twin predicts ``LOOP_FREQ``, ``EQ_GAIN``, ``EQ_DC`` and ``EQ_TAP``, and the
+last-tap cycle of every bit of the next four ADC words, so the testbench can
+place gate falls on exact cycles with the loop closed. With ``kp_acq`` at 0, or
+the timing loop frozen from the rise, the positions are those of the open loop,
+which the self-test and the ``open_loop`` test check against the exact read
+geometry.
+
+Where the specification leaves a choice the twin takes ``track_delay`` from the
+read start's snapshot, a back-to-back sector start for the loops whenever the
+previous field completes, and rotation 0 for X = Y = 0.
+
+Measured targets
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Result
+     - Make target
+   * - Sync at the exact bit, 2,000 preambles, random phase, ±2,000 ppm,
+       24.06 dB (BER 1e-3, zone d20)
+     - at least 99.5%
+     - 99.10% (1,982), missed
+     - ``make sync-target``
+   * - SNR at BER 1e-3, bit-exact chain against the floating-point receiver,
+       zone d20, 1,057,800 bits per point
+     - within 0.2 dB
+     - 24.12 dB against 24.21 dB (0.10 dB better)
+     - ``make ber``
+   * - Error events that the EDC check detects, at BER 1e-3
+     - not set
+     - 96.4%
+     - ``make ber``
+   * - First beat after the last bit's last-tap cycle
+     - fixed, at most 1,500
+     - 1,344 in every test
+     - ``make test``
+
+Every sync miss is a mark decided with more than two bit errors: the
+qualification never failed and the loop never lost lock in the run. The
+detector's error events at BER 1e-3 are often longer than three bits (68% by
+length), and a single such event in the 24 mark bits defeats a correlator that
+tolerates two errors.
