@@ -58,14 +58,17 @@ it yet.
        preamble lasts 32
      - high
      - Zero-phase start, short acquisition loop, nominal preamble 512 bits
-     - Not covered yet: the timing loop is not built
+     - ``make sync-target``, ``rate_offset``, ``half_bit_phase``. The sync
+       target is missed (99.10%), by mark errors, not by acquisition
    * - R7
      - EDC-dependent candidates arrive 16 at once and after the lists were to
        be handed off
      - medium
      - Hold each block's symbols until its parity word is checked, release one
        per cycle, hand off after the last block
-     - Release order built. The erasure lists are not built, so not covered yet
+     - List contents compared with the twin at every sector in every test, and
+       the twin self-test's cap and tie cases. A directed EDC failure in the
+       last block is not in the top-level list yet
    * - R8
      - A back-to-back zone switch to another bit rate cannot be followed in the
        gap
@@ -89,7 +92,7 @@ it yet.
        divided by eight
      - low
      - Clock constrained at 2,590 ps
-     - Not run yet: synthesis is not in the flow yet
+     - ``make synth`` at 2,590 ps (results in the README)
    * - S1
      - A back-to-back sector gets no zero-phase start, and the loop runs on the
        gap at acquisition gain, so a sector written at another phase can miss
@@ -97,15 +100,14 @@ it yet.
      - high
      - Loops hold after every sector start until the preamble is detected,
        then a zero-phase start that keeps the frequency
-     - Rule in the specification. Not covered yet: the loop is not built
+     - ``b2b_phase_step`` (second sector written half a bit off)
    * - S2
      - The ternary slicer ignores the response tail, so LMS and the tracking
        detector see errors on a clean signal and drift
      - medium
      - Full response g0 to g4 in the zone, errors formed from detector
        decisions through it
-     - Response field built and used by the detector. Adaptation not built, so
-       not covered yet
+     - ``eq_misset``, ``front_end``
    * - S3
      - A shadow write after a pending commit is copied with the older words,
        so a sector runs a half-applied update
@@ -124,7 +126,8 @@ it yet.
        ninth bit into one clock
      - medium
      - Total step clamped to [1, 8/7), zero-phase start moves only forward
-     - Rule in the specification. Not covered yet: the loop is not built
+     - Clamp and seven-or-eight assertions in the timing checker, run in every
+       test; ``rate_offset`` at both offset extremes
    * - S6
      - A detector error event of two isolated decision errors inside the sync
        mark is four NRZI differences, so the NRZI correlator misses the mark
