@@ -246,11 +246,84 @@ Tests
        falling about 300 bits into the data field. Marks, timeouts and
        ``SYNC_POS`` must equal the twin's, and the misses are listed
        (``+PREAMBLES=N`` runs more).
+   * - reset_phases
+     - ``rst_n`` alone is pulsed for three cycles in the preamble, the mark
+       search, the data field, the decode (600 cycles after c(k_last)) and
+       the output (beat 100) of the first of two back-to-back sectors. The
+       first two phases are found by polling ``STATUS.sync_state``. In the
+       first cycle after reset an APB read starts, ``read_gate`` rises and
+       ``m_axis_tready`` returns. ``pready``, ``m_axis_tvalid`` and the
+       events must be low in every reset cycle, nothing of the read is
+       delivered, the APB read completes after the zone table clear, the
+       rise gives a zone error, and the counters, ``SYNC_POS`` and both zone
+       windows read 0. A clean read follows each reset.
+   * - corner_mark_window
+     - ``SYNC_WINDOW`` set from the read geometry so that the mark ends on
+       the window's last bit (timing loop frozen, qualification on bit 175).
+       The sector is delivered clean, and one bit less times out.
+   * - corner_erasures_40
+     - ``ERASE_CFG.thr_low`` at 15 makes every symbol a candidate, with
+       ``cap`` at 40 and at 63. The twin must list exactly 40 erasures in
+       every interleave, and the sector must pass clean with
+       ``sts_erasures`` 160 and ``sts_corrected`` 0.
+   * - corner_pad_erasures
+     - Invalid codewords on the pad field (nibbles 8,192 and 8,197 in one
+       sector, 8,190 to 8,199 in the next). Index 819 must be on the twin's
+       list in every interleave, and both sectors must pass with the
+       written data.
+   * - corner_zone_switch
+     - Three back-to-back sectors at 26 dB. ``zone_sel`` changes to zone 1
+       in the second sector's request cycle, which takes it, and back to
+       zone 0 one cycle after the third sector's request, which does not.
+       Every first beat is at c(k_last) + L.
+   * - corner_overrun
+     - Ready held low until the third of four marks, then random at 50%.
+       One overrun, sequence numbers n, n + 1, n + 3, ``sts_overrun_before``
+       on the third delivered sector only, data intact.
+   * - full_rate_b2b
+     - Eight sectors under one gate with 64-bit gaps and ready high. Four
+       sectors carry six symbol errors and three carry five invalid
+       codewords (one sector has both). Every sector is delivered in
+       sequence without failure at exactly c(k_last) + L, with no overrun.
+       The log gives the sectors delivered and the cycles from the rise to
+       the last ``tlast``.
+   * - counter_races
+     - A clear of ``CNT_CORRECTED``, ``CNT_ERASURES`` and
+       ``CNT_DELIVERED`` completing in the ``tlast`` cycle of the second,
+       third and fourth of four sectors must leave that sector's amount. A
+       W1C of ``EVT_STICKY`` completing in the zone error cycle, at a read
+       start and at a back-to-back start, must leave only the zone error
+       bit. A ``ZONE_COMMIT`` write completing in the read start's request
+       cycle and in a back-to-back request cycle is taken by the next
+       snapshot only, which the twin shows at 26 dB with versions of the
+       zone that differ in ``eq_dc``.
 
 A counter is updated at the end of the cycle in which its ``tlast`` beat is
 accepted or its event pulses, so its new value is read from the next cycle
 on. A clearing write completing in that same cycle leaves the update, and so
 does a W1C write of ``EVT_STICKY`` completing in the pulse cycle.
+
+Corner cases
+------------
+
+The five corner cases of the requirements are covered as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Corner case
+     - Tests
+   * - Sync mark ending on the last bit of the search window
+     - corner_mark_window, mark_window_end
+   * - Exactly 40 erasures and no errors in an interleave
+     - corner_erasures_40
+   * - Erasures on the pad bits (symbols 3,276 to 3,279)
+     - corner_pad_erasures
+   * - Zone switch between back-to-back sectors
+     - corner_zone_switch, zone_switch_b2b
+   * - Output backpressure beyond the buffer
+     - corner_overrun, overrun
 
 Sync target
 -----------
@@ -297,6 +370,12 @@ Limits
   twin drops them, because the loop acts only in the read's ADC words, so
   loop_after_timeout fails and the other tests skip the loop registers after
   such a read.
+- With seed 3, counter_races fails on the first sector of the commit step.
+  A ``ZONE_COMMIT`` write completing in the read start's request cycle, or
+  one cycle later, must not reach that sector's snapshot, and the twin
+  decodes it with the old zone version. The design's ``sts_erasures``
+  differs from the twin's (8 against 10), while a commit completing one
+  cycle before the request gives a match.
 - Reads start a few bits into the first preamble. A read that starts in the
   gap can have its 2T detection straddle the preamble's start, and the
   sync target measures that case separately.

@@ -24,6 +24,14 @@
         "eq_freeze": return 30_000;
         "loop_after_timeout": return 30_000;
         "sync_preambles": return 40_000;
+        "reset_phases": return 90_000;
+        "corner_mark_window": return 25_000;
+        "corner_erasures_40": return 25_000;
+        "corner_pad_erasures": return 25_000;
+        "corner_zone_switch": return 30_000;
+        "corner_overrun": return 40_000;
+        "full_rate_b2b": return 60_000;
+        "counter_races": return 80_000;
         default: return 20_000;
       endcase
     endfunction
@@ -1114,6 +1122,472 @@
       set_zone(0, with_phase(case_d20, phase_q));
     endtask
 
+    // RESET AT EVERY PHASE OF A SECTOR
+    // rst_n alone goes low for three cycles with the gate held, except in
+    // the last reset cycle, where it drops so that it can rise again in the
+    // first cycle after reset. Ready is low through the reset and returns in
+    // that same cycle.
+    localparam int RESET_CYCLES = 3;
+
+    task automatic reset_in_traffic(longint at, logic [31:0] status_before);
+      logic [31:0] status;
+      logic [31:0] id;
+      longint after;
+      int zone_errors = all_events[EV_ZONE_ERROR];
+      if (status_before != 0) begin
+        wait_until_cycle(at - 4);
+        reg_read(REG_STATUS, status);
+        if (status !== status_before)
+          fail($sformatf("STATUS 0x%0x just before the reset, expected 0x%0x", status, status_before));
+      end
+      after = at + RESET_CYCLES;
+      reset_from = at;
+      reset_until = after;
+      stall_from = at;
+      stall_until = after;
+      gate_fall_at = after - 1;
+      zone_select_at(at, 0);
+
+      // Quiet outputs
+      wait_until_cycle(at);
+      repeat (RESET_CYCLES) begin
+        @(negedge clk);
+        if (rst_n !== 1'b0) fail("rst_n high in a reset cycle");
+        if (pready !== 1'b0 || m_axis_tvalid !== 1'b0 ||
+            {evt_sync_found, evt_sync_timeout, evt_sector_end, evt_abort, evt_overrun, evt_zone_error} !== '0)
+          fail("pready, tvalid or an event not low in a reset cycle");
+        @(posedge clk);
+        if (cycle == after - 1) begin
+          gate_rise_at = after;
+          gate_fall_at = after + 40;
+        end
+      end
+      forget_zones();
+
+      // First cycle after reset: APB setup, gate rise and ready change
+      if (cycle != after) fail($sformatf("APB access starts in cycle %0d, not %0d", cycle, after));
+      reg_read(REG_ID, id);
+      if (id !== ID_VALUE) fail($sformatf("ID reads 0x%08x after reset", id));
+      if (apb_done_cycle < after + longint'(ZONE_CLEAR) - 1)
+        fail($sformatf("APB access of the first cycle after reset completed in cycle %0d, the clear lasts until %0d",
+                       apb_done_cycle, after + longint'(ZONE_CLEAR) - 1));
+      if (all_events[EV_ZONE_ERROR] - zone_errors != 1)
+        fail($sformatf("%0d zone errors for the rise after reset, expected 1", all_events[EV_ZONE_ERROR] - zone_errors));
+      else expect_zone_error_at(after + 1);
+
+      // Nothing left of the old read
+      check_counters();
+      reg_check(REG_ZONE_VALID, 32'h0, "ZONE_VALID after reset");
+      reg_check(REG_SYNC_POS, 32'h0, "SYNC_POS after reset");
+      for (int zone = 0; zone < 2; zone++)
+        for (int index = 0; index < 32; index += 5) begin
+          reg_check(zone_addr(REG_ZONE_SHADOW, zone, index / 8, index % 8), 32'h0, "ZONE_SHADOW after reset");
+          reg_check(zone_addr(REG_ZONE_ACTIVE, zone, index / 8, index % 8), 32'h0, "ZONE_ACTIVE after reset");
+        end
+      wait_idle();
+      tick(8);
+      reg_check(REG_STATUS, 32'h1, "STATUS after the read that followed reset");
+      check_loop_status("after reset");
+      if (tcr_twin_pending() != 0 || in_packet) fail("a sector survived the reset");
+    endtask
+
+    // The state changes after a pipeline delay that is not specified, so the
+    // first two phases are found by polling STATUS.sync_state.
+    task automatic wait_sync_state(int state, output longint at);
+      logic [31:0] status;
+      longint give_up = cycle + 2000;
+      do begin
+        reg_read(REG_STATUS, status);
+        if (cycle > give_up) $fatal(1, "watchdog: sync_state %0d never seen (step '%s')", state, step);
+      end while (int'(status[3:1]) != state);
+      at = cycle + 3;
+    endtask
+
+    task automatic test_reset_phases();
+      string phases[5] = '{"preamble", "mark search", "data field", "decode", "output"};
+      logic [31:0] states[5] = '{32'h0, 32'h0, 32'h7, 32'h7, 32'h7};
+      bring_up();
+      mark_start();
+      clean_read();
+      drain();
+      foreach (phases[p]) begin
+        longint at;
+        int seq;
+        int delivered_before = delivered.size();
+        step = $sformatf("reset in the %s", phases[p]);
+        lay_sectors(2);
+        begin_read(laid[0], 0, draw_phase());
+        seq = seq_now();
+        expect_sector(laid[0], seq);
+        expect_sector(laid[1], seq + 1);
+        case (p)
+          0: wait_sync_state(1, at);
+          1: wait_sync_state(2, at);
+          2: at = data_end_cycle(current_read, laid[0]) - 2000;
+          3: at = data_end_cycle(current_read, laid[0]) + 600;
+          default: begin
+            longint give_up = cycle + 8000;
+            while (tcr_twin_pending() == 0) begin
+              if (cycle > give_up) $fatal(1, "watchdog: no sector predicted before the reset");
+              @(posedge clk);
+            end
+            at = expected_first_cycle() + 100;
+          end
+        endcase
+        $display("reset in the %s: cycles %0d to %0d", phases[p], at, at + RESET_CYCLES - 1);
+        reset_in_traffic(at, states[p]);
+        if (p == 4 && beats_at_reset != 100)
+          fail($sformatf("%0d beats accepted before the reset, expected 100", beats_at_reset));
+        if (delivered.size() != delivered_before)
+          fail($sformatf("%0d sectors delivered around the reset", delivered.size() - delivered_before));
+        setup_zones();
+        clean_read();
+        drain();
+        if (delivered.size() != delivered_before + 1) fail("the clean read after the reset was not delivered");
+      end
+    endtask
+
+    // CORNER CASES
+    // Mark ending on the last bit of the search window. With the timing loop
+    // frozen from the rise, qualification falls on read bit 175.
+    task automatic test_corner_mark_window();
+      int sector;
+      int seq;
+      longint window;
+      bring_up();
+      set_loop_cfg(FREEZE_TIMING);
+      mark_start();
+      lay_sectors(1);
+      sector = laid[0];
+      window = tcr_chan_sector_bit(sector, 2) - (tcr_chan_sector_bit(sector, 0) + 8) + longint'(zone_delay[0]) - 1 - 175;
+      $display("mark ends %0d bits after qualification", window);
+
+      step = "mark on the last window bit";
+      reg_write(REG_SYNC_WINDOW, 32'(window));
+      begin_read(sector, 0, phase_q, 8);
+      seq = seq_now();
+      expect_sector(sector, seq);
+      end_read_after(sector);
+
+      step = "window one bit short";
+      reg_write(REG_SYNC_WINDOW, 32'(window - 1));
+      begin_read(sector, 0, phase_q, 8);
+      wait_event_count(EV_SYNC_TIMEOUT, all_events[EV_SYNC_TIMEOUT] + 1, 400, "window one bit short");
+      schedule_fall(cycle + 40);
+      wait_idle();
+      reg_write(REG_SYNC_WINDOW, SYNC_WINDOW_RESET);
+      set_loop_cfg('0);
+      drain();
+      expect_delivered(1);
+      expect_events(EV_SYNC_TIMEOUT, 1);
+    endtask
+
+    // Waits for the twin's prediction of the given sequence number to reach
+    // the head of the queue.
+    task automatic wait_prediction(int seq);
+      longint give_up = cycle + 12_000;
+      while (tcr_twin_pending() == 0 || tcr_twin_seq() != (seq & SEQ_MASK)) begin
+        if (cycle > give_up) $fatal(1, "watchdog: no prediction for seq %0d (step '%s')", seq, step);
+        @(posedge clk);
+      end
+    endtask
+
+    function automatic bit erasure_listed(int interleave, int index);
+      for (int entry = 0; entry < tcr_twin_erasure_count(interleave); entry++)
+        if (tcr_twin_erasure_index(interleave, entry) == index) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Exactly 40 erasures and no error in every interleave. thr_low at 15
+    // makes every symbol a candidate, so the lists fill from the first
+    // symbols. A cap above 40 must act as 40.
+    task automatic test_corner_erasures_40();
+      logic [31:0] settings[2] = '{32'h28FF, 32'h3FFF};
+      bring_up();
+      mark_start();
+      foreach (settings[i]) begin
+        int seq;
+        step = $sformatf("ERASE_CFG 0x%04x", settings[i]);
+        reg_write(REG_ERASE_CFG, settings[i]);
+        lay_sectors(1);
+        begin_read(laid[0], 0, phase_q);
+        seq = seq_now();
+        expect_sector(laid[0], seq);
+        schedule_fall(data_end_cycle(current_read, laid[0]) + 16);
+        wait_prediction(seq);
+        for (int interleave = 0; interleave < 4; interleave++)
+          if (tcr_twin_erasure_count(interleave) != 40 || tcr_twin_interleave_fail(interleave) != 0)
+            fail($sformatf("%s: twin lists %0d erasures in interleave %0d, fail %0d", step,
+                           tcr_twin_erasure_count(interleave), interleave, tcr_twin_interleave_fail(interleave)));
+        drain();
+        if (delivered[$].erasures != 160 || delivered[$].fail || delivered[$].corrected != 0)
+          fail($sformatf("%s: sts_erasures %0d, sts_fail %0d, sts_corrected %0d", step, delivered[$].erasures,
+                         delivered[$].fail, delivered[$].corrected));
+        reg_write(REG_ERASE_CFG, ERASE_CFG_RESET);
+      end
+      expect_delivered(2);
+    endtask
+
+    // Field word of nibble v: every block holds 40 codewords and a parity word.
+    function automatic int field_word(int nibble);
+      return 41 * (nibble / 40) + nibble % 40;
+    endfunction
+
+    // Erasures on the pad bits. Invalid words in the codewords that carry
+    // the pad field make symbols 3,276 to 3,279 candidates (index 819 in
+    // every interleave). The first sector has two invalid words, the second
+    // has every pad nibble replaced.
+    task automatic test_corner_pad_erasures();
+      int seq;
+      bring_up();
+      mark_start();
+      step = "invalid codewords on the pad field";
+      lay_sectors(2);
+      tcr_chan_set_codeword(laid[0], field_word(8192), 0);
+      tcr_chan_set_codeword(laid[0], field_word(8197), 0);
+      for (int nibble = 8190; nibble < 8200; nibble++) tcr_chan_set_codeword(laid[1], field_word(nibble), 0);
+      begin_read(laid[0], 0, phase_q);
+      seq = seq_now();
+      expect_sector(laid[0], seq);
+      expect_sector(laid[1], seq + 1);
+      schedule_fall(data_end_cycle(current_read, laid[1]) + 16);
+      for (int i = 0; i < 2; i++) begin
+        wait_prediction(seq + i);
+        for (int interleave = 0; interleave < 4; interleave++)
+          if (!erasure_listed(interleave, 819))
+            fail($sformatf("sector %0d: pad symbol %0d not on the twin's erasure list", i, 3276 + interleave));
+        if (tcr_twin_fail() != 0) fail($sformatf("sector %0d: twin predicts a failure", i));
+        while (tcr_twin_pending() != 0 && tcr_twin_seq() == ((seq + i) & SEQ_MASK)) @(posedge clk);
+      end
+      drain();
+      expect_delivered(2);
+      for (int i = 0; i < 2; i++)
+        if (delivered_seq(i) >= 0 && (delivered[delivered_at_start+i].erasures < 4 || delivered[delivered_at_start+i].fail))
+          fail($sformatf("sector %0d: sts_erasures %0d, sts_fail %0d", i, delivered[delivered_at_start+i].erasures,
+                         delivered[delivered_at_start+i].fail));
+    endtask
+
+    // Zone switch between back-to-back sectors, with zone_sel changing in the
+    // request cycle itself (taken) and one cycle after it (not taken). At
+    // 26 dB each zone leaves its own raw errors.
+    task automatic test_corner_zone_switch();
+      int seq;
+      longint data_end;
+      bring_up();
+      mark_start();
+      step = "zone switch in the request cycle";
+      tcr_chan_set_channel(26.0, 2.0, 1.0, 0.0);
+      lay_sectors(3);
+      begin_read(laid[0], 0, draw_phase());
+      seq = seq_now();
+      expect_sector(laid[0], seq, 1'b0);
+      expect_sector(laid[1], seq + 1, 1'b0, 1);
+      expect_sector(laid[2], seq + 2, 1'b0, 1);
+      data_end_exact(laid[0], seq, data_end);
+      zone_select_at(data_end + 8, 1);
+      data_end_exact(laid[1], seq + 1, data_end, 1);
+      zone_select_at(data_end + 9, 0);
+      end_read_after(laid[2]);
+      tcr_chan_set_channel(100.0, 2.0, 1.0, 0.0);
+      drain();
+      expect_delivered(3);
+      expect_events(EV_ZONE_ERROR, 0);
+      for (int i = 0; i < 3; i++)
+        if (delivered[delivered_at_start+i].first_cycle - delivered[delivered_at_start+i].last_tap != LATENCY)
+          fail($sformatf("sector %0d: first beat %0d cycles after its last-tap cycle", i,
+                         delivered[delivered_at_start+i].first_cycle - delivered[delivered_at_start+i].last_tap));
+    endtask
+
+    // Ready held low until the third mark, so the third sector is dropped,
+    // then random at 50%. The fourth sector finds a free slot.
+    task automatic test_corner_overrun();
+      int found_before;
+      bring_up();
+      mark_start();
+      step = "backpressure beyond the buffer";
+      lay_sectors(4);
+      stall_from = cycle + 1;
+      stall_until = NEVER;
+      found_before = all_events[EV_SYNC_FOUND];
+      read_all_start();
+      wait_event_count(EV_SYNC_FOUND, found_before + 3, 25_000, "third mark under backpressure");
+      stall_until = cycle + 1;
+      ready_mode = READY_RANDOM;
+      ready_percent = 50;
+      end_read_after(laid[3]);
+      drain();
+      expect_events(EV_OVERRUN, 1);
+      expect_delivered(3);
+      if (delivered.size() - delivered_at_start == 3) begin
+        int first = delivered_seq(0);
+        if (delivered_seq(1) != ((first + 1) & SEQ_MASK) || delivered_seq(2) != ((first + 3) & SEQ_MASK))
+          fail($sformatf("delivered sequence %0d %0d %0d, expected a gap of one", first, delivered_seq(1),
+                         delivered_seq(2)));
+        for (int i = 0; i < 3; i++)
+          if (delivered[delivered_at_start+i].overrun_before != (i == 2))
+            fail($sformatf("overrun_before %0d on delivered sector %0d", delivered[delivered_at_start+i].overrun_before, i));
+      end
+    endtask
+
+    // FULL RATE
+    // Eight sectors under one gate with 64-bit gaps and ready high. Sectors
+    // 1, 3, 5 and 6 carry symbol errors, sectors 2, 5 and 7 invalid
+    // codewords that give erasures.
+    task automatic test_full_rate_b2b();
+      int count = 8;
+      int seq;
+      longint rise;
+      longint span;
+      bring_up();
+      mark_start();
+      step = "eight sectors at full rate";
+      lay_sectors(count);
+      foreach (laid[i]) begin
+        if (i == 1 || i == 3 || i == 5 || i == 6)
+          for (int e = 0; e < 6; e++) tcr_chan_corrupt_symbol(laid[i], 4 * rng.range(0, 859) + e % 4, rng.range(1, 1023));
+        if (i == 2 || i == 5 || i == 7)
+          for (int e = 0; e < 5; e++) tcr_chan_set_codeword(laid[i], field_word(rng.range(0, 8599)), 0);
+      end
+      begin_read(laid[0], 0, phase_q);
+      rise = gate_rise_at;
+      seq = seq_now();
+      foreach (laid[i]) expect_sector(laid[i], seq + i);
+      end_read_after(laid[count-1]);
+      drain();
+      expect_delivered(count);
+      expect_events(EV_SECTOR_END, count);
+      expect_events(EV_OVERRUN, 0);
+      expect_events(EV_SYNC_TIMEOUT, 0);
+      for (int i = 0; i < delivered.size() - delivered_at_start; i++) begin
+        delivered_t entry = delivered[delivered_at_start+i];
+        if (entry.seq != ((seq + i) & SEQ_MASK)) fail($sformatf("delivered sector %0d has seq %0d", i, entry.seq));
+        if (entry.fail) fail($sformatf("sector %0d failed", i));
+        if (entry.first_cycle - entry.last_tap != LATENCY)
+          fail($sformatf("sector %0d: first beat %0d cycles after its last-tap cycle", i, entry.first_cycle - entry.last_tap));
+      end
+      span = delivered[$].tlast_cycle - rise;
+      $display("full rate: %0d of %0d sectors delivered, %0d cycles from the rise (cycle %0d) to the last tlast, %0.1f cycles a sector",
+               delivered.size() - delivered_at_start, count, span, rise, real'(span) / real'(count));
+    endtask
+
+    // APB AND HARDWARE ON ONE REGISTER IN ONE CYCLE
+    // A counter clear completing in the cycle of a tlast acceptance must
+    // leave exactly that sector's amount.
+    task automatic race_counter_clear(int seq, logic [13:0] address, int kind);
+      longint tlast_at;
+      longint amount;
+      wait_prediction(seq);
+      while (in_packet) @(posedge clk);
+      tlast_at = expected_first_cycle() + longint'(SECTOR_BEATS) - 1;
+      wait_until_cycle(tlast_at - 1);
+      reg_write(address, 32'(bus_rng.next()));
+      if (apb_done_cycle != tlast_at)
+        fail($sformatf("clear of 0x%03x completed in cycle %0d, tlast in cycle %0d", address, apb_done_cycle, tlast_at));
+      case (kind)
+        0: begin amount = delivered[$].corrected; cnt_corrected = amount; end
+        1: begin amount = delivered[$].erasures; cnt_erasures = amount; end
+        default: begin amount = 1; cnt_delivered = amount; end
+      endcase
+      if (amount == 0) fail($sformatf("seq %0d adds nothing to 0x%03x, the race shows nothing", seq, address));
+      reg_check(address, 32'(amount), $sformatf("counter cleared in the tlast cycle of seq %0d", seq));
+    endtask
+
+    task automatic test_counter_races();
+      int seq;
+      longint data_end;
+      logic [31:0] sticky;
+      zone_image_t versions[3];
+      logic [13:0] counters[3] = '{REG_CNT_CORRECTED, REG_CNT_ERASURES, REG_CNT_DELIVERED};
+      bring_up();
+      mark_start();
+
+      step = "counter clears in tlast cycles";
+      lay_sectors(4);
+      foreach (laid[i]) begin
+        for (int e = 0; e < 3; e++) tcr_chan_corrupt_symbol(laid[i], rng.range(0, 3275), rng.range(1, 1023));
+        tcr_chan_set_codeword(laid[i], field_word(rng.range(0, 8000)), 0);
+      end
+      read_all_start();
+      schedule_fall(data_end_cycle(current_read, laid[3]) + 16);
+      seq = seq_now();
+      for (int i = 1; i < 4; i++) race_counter_clear(seq + i, counters[i-1], i - 1);
+      drain();
+      check_counters();
+
+      // The zone error pulses in the cycle after the request, and a W1C
+      // completing in that cycle clears the older bits but not the new one.
+      step = "W1C in the zone error cycle at a read start";
+      lay_sectors(1);
+      begin_read(laid[0], 9, phase_q);
+      wait_until_cycle(gate_rise_at + 1);
+      reg_write(REG_EVT_STICKY, 32'h3F);
+      if (apb_done_cycle != gate_rise_at + 2)
+        fail($sformatf("W1C completed in cycle %0d, zone error due in %0d", apb_done_cycle, gate_rise_at + 2));
+      sticky_expected = 6'h20;
+      reg_check(REG_EVT_STICKY, 32'h20, "EVT_STICKY after a W1C in the zone error cycle");
+      schedule_fall(cycle + 4);
+      wait_idle();
+
+      step = "W1C in the zone error cycle at a back-to-back start";
+      lay_sectors(2);
+      begin_read(laid[0], 0, phase_q);
+      seq = seq_now();
+      expect_sector(laid[0], seq);
+      data_end_exact(laid[0], seq, data_end);
+      zone_select_at(data_end + 2, 9);
+      wait_until_cycle(data_end + 8);
+      reg_write(REG_EVT_STICKY, 32'h3F);
+      if (apb_done_cycle != data_end + 9)
+        fail($sformatf("W1C completed in cycle %0d, zone error due in %0d", apb_done_cycle, data_end + 9));
+      sticky_expected = 6'h20;
+      reg_check(REG_EVT_STICKY, 32'h20, "EVT_STICKY after a W1C in the back-to-back zone error cycle");
+      expect_zone_error_at(data_end + 8);
+      schedule_fall(cycle + 4);
+      wait_idle();
+      zone_select_at(cycle + 1, 0);
+      drain();
+
+      // Zone 0 in versions that differ in eq_dc, at 26 dB. A commit in the
+      // read start's request cycle is not taken by that snapshot, so the
+      // first sector uses version 0 and the second version 1. A commit in
+      // the second back-to-back request cycle leaves the third sector on
+      // version 1, and version 2 is copied once the read ends.
+      step = "commits in snapshot request cycles";
+      tcr_chan_set_channel(26.0, 2.0, 1.0, 0.0);
+      for (int v = 0; v < 3; v++) begin
+        int dc = int'($signed(case_d20[FLD_EQ_DC+:FLD_EQ_DC_W])) + (v == 0 ? 0 : v == 1 ? 3 : -3);
+        versions[v] = with_phase(case_d20, phase_q);
+        versions[v][FLD_EQ_DC+:FLD_EQ_DC_W] = 8'(dc);
+      end
+      set_zone(0, versions[0]);
+      write_zone_dword(0, 5, versions[1]);
+      lay_sectors(3);
+      begin_read(laid[0], 0, phase_q);
+      seq = seq_now();
+      foreach (laid[i]) expect_sector(laid[i], seq + i, 1'b0);
+      wait_until_cycle(gate_rise_at);
+      reg_write(REG_ZONE_COMMIT, 32'h1);
+      if (apb_done_cycle != gate_rise_at + 1)
+        fail($sformatf("commit completed in cycle %0d, request in %0d", apb_done_cycle, gate_rise_at + 1));
+      data_end_exact(laid[0], seq, data_end);
+      wait_until_cycle(data_end + 40);
+      wait_commit_clear(0);
+      write_zone_dword(0, 5, versions[2]);
+      data_end_exact(laid[1], seq + 1, data_end);
+      wait_until_cycle(data_end + 7);
+      reg_write(REG_ZONE_COMMIT, 32'h1);
+      if (apb_done_cycle != data_end + 8)
+        fail($sformatf("commit completed in cycle %0d, request in %0d", apb_done_cycle, data_end + 8));
+      end_read_after(laid[2]);
+      wait_commit_clear(0);
+      reg_check(zone_addr(REG_ZONE_ACTIVE, 0, 0, 5), versions[2][32*5+:32], "ZONE_ACTIVE word 0 dword 5 after the read");
+      tcr_chan_set_channel(100.0, 2.0, 1.0, 0.0);
+      drain();
+      set_zone(0, with_phase(case_d20, phase_q));
+      expect_events(EV_SYNC_TIMEOUT, 0);
+      expect_delivered(8);
+    endtask
+
     task automatic run_test();
       case (test_name)
         "single_sector": test_single_sector();
@@ -1140,6 +1614,14 @@
         "eq_freeze": test_eq_freeze();
         "loop_after_timeout": test_loop_after_timeout();
         "sync_preambles": test_sync_preambles();
+        "reset_phases": test_reset_phases();
+        "corner_mark_window": test_corner_mark_window();
+        "corner_erasures_40": test_corner_erasures_40();
+        "corner_pad_erasures": test_corner_pad_erasures();
+        "corner_zone_switch": test_corner_zone_switch();
+        "corner_overrun": test_corner_overrun();
+        "full_rate_b2b": test_full_rate_b2b();
+        "counter_races": test_counter_races();
         default: $fatal(1, "unknown test %s", test_name);
       endcase
     endtask
