@@ -7,6 +7,7 @@ run: applies each active row to a copy of the tree and runs its test there.
 A row is killed only when its test fails after the mutant built.
 """
 import argparse
+import concurrent.futures
 import os
 import re
 import shutil
@@ -15,6 +16,7 @@ import sys
 
 UNITS = ["itr", "eq", "det", "sync", "moddec", "rsdec", "regs"]
 HEADER = "id\tunit\tkind\tfile\told\tnew\ttest"
+WALL_LIMIT = 900  # seconds
 
 # Fault operators, tried in this order on a drawn line.
 OPERATORS = [
@@ -121,36 +123,41 @@ def draw(args):
     write_table(args.table, rows)
 
 
+def run_one(row):
+    work = os.path.abspath(os.path.join(os.environ.get("BUILD", "build"), "mutants", row["id"]))
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
+    target = os.path.join(work, row["file"])
+    with open(target) as handle:
+        text = handle.read()
+    if text.count(row["old"] + "\n") != 1:
+        return row, "line gone"
+    with open(target, "w") as handle:
+        handle.write(text.replace(row["old"] + "\n", row["new"] + "\n"))
+    # Only a compile error counts as no build; lint warnings do not.
+    build = subprocess.run(["slang", "-q", "--top", "tcr_top", "-f", "rtl/tcr_sim.f"], cwd=work,
+                           capture_output=True)
+    if build.returncode != 0:
+        return row, "does not build"
+    # A wall-clock time-out is no kill; the testbench's cycle watchdog is one.
+    try:
+        result = subprocess.run(["bash", "-c", row["test"]], cwd=work, capture_output=True,
+                                env=dict(os.environ, BUILD="build", JOBS="1"), timeout=WALL_LIMIT)
+    except subprocess.TimeoutExpired:
+        return row, "wall-clock time-out"
+    return row, "killed" if result.returncode != 0 else "SURVIVED"
+
+
 def run(args):
     rows = read_table(args.table)
     active = set(args.units.split(",")) if args.units else None
+    chosen = [row for row in rows if active is None or row["unit"] in active]
     failed = 0
-    for row in rows:
-        if active is not None and row["unit"] not in active:
-            continue
-        work = os.path.join(os.environ.get("BUILD", "build"), "mutants", row["id"])
-        shutil.rmtree(work, ignore_errors=True)
-        shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
-        target = os.path.join(work, row["file"])
-        with open(target) as handle:
-            text = handle.read()
-        if text.count(row["old"] + "\n") != 1:
-            print(f"{row['id']}: line gone from {row['file']}")
-            failed += 1
-            continue
-        with open(target, "w") as handle:
-            handle.write(text.replace(row["old"] + "\n", row["new"] + "\n"))
-        build = subprocess.run(["make", "-s", "-C", work, "lint"], capture_output=True)
-        if build.returncode != 0:
-            print(f"{row['id']}: does not build")
-            failed += 1
-            continue
-        result = subprocess.run(["bash", "-c", row["test"]], cwd=work, capture_output=True,
-                                env=dict(os.environ, BUILD="build"))
-        verdict = "killed" if result.returncode != 0 else "SURVIVED"
-        if result.returncode == 0:
-            failed += 1
-        print(f"{row['id']} {row['unit']} {row['kind']}: {verdict}")
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, verdict in pool.map(run_one, chosen):
+            print(f"{row['id']} {row['unit']} {row['kind']} {row['file']}: {verdict}", flush=True)
+            failed += verdict != "killed"
+    print(f"{len(chosen) - failed} of {len(chosen)} mutants killed")
     sys.exit(1 if failed else 0)
 
 
@@ -166,6 +173,7 @@ def main():
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--table", required=True)
     run_parser.add_argument("--units", default="")
+    run_parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     args = parser.parse_args()
     if args.command == "draw":
         args.test_for = dict(item.split("=", 1) for item in args.test)

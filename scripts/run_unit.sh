@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Runs every unit testbench under dv/unit; each folder holds NAME.f with top tcr_NAME_tb.
+# Runs the unit testbenches under dv/unit (all, or those named in UNITS); each
+# folder holds NAME.f with top tcr_NAME_tb.
 set -euo pipefail
 : "${SIM:?SIM is set by the Makefile}"
 BUILD=${BUILD:-build}
@@ -7,6 +8,9 @@ SEEDS=${SEEDS:-"1 2 3"}
 status=0
 for list in dv/unit/*/*.f; do
   name=$(basename "$list" .f)
+  if [ -n "${UNITS:-}" ] && [[ " $UNITS " != *" $name "* ]]; then
+    continue
+  fi
   for seed in $SEEDS; do
     log="$BUILD/unit/$name-$seed.log"
     mkdir -p "$(dirname "$log")"
