@@ -148,6 +148,15 @@ module tcr_itr_tb;
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // CYCLE WATCHDOG
+  localparam longint WATCHDOG_CYCLES = 2_000_000;
+
+  always @(posedge clk) begin
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "tcr_itr_tb: cycle watchdog at %0d cycles", cycle);
+    end
+  end
+
   // STIMULUS AT THE START OF EACH CYCLE
   always @(posedge clk) begin
     #1;
