@@ -76,11 +76,11 @@ module tcr_det
   end
 
   // THRESHOLD TABLE
-  logic [    FILTERS-1:0][FILTER_TAPS-1:0][DET_COEF_W-1:0] coef;
-  logic [            1:0][     DTAB_W-1:0]                 dtab;
-  logic [ BOUNDARIES-1:0][REL_SCALE_W-1:0]                 rel_scale;
-  logic [REL_SHIFT_W-1:0]                                  rel_shift;
-  logic [       HYPS-1:0][ BOUNDARIES-1:0][   ENTRY_W-1:0] threshold;
+  logic [    FILTERS-1:0][FILTER_TAPS-1:0][ DET_COEF_W-1:0] coef;
+  logic [            1:0][     DTAB_W-1:0]                  dtab;
+  logic [      LANES-1:0][ BOUNDARIES-1:0][REL_SCALE_W-1:0] rel_scale;
+  logic [REL_SHIFT_W-1:0]                                   rel_shift;
+  logic [       HYPS-1:0][ BOUNDARIES-1:0][    ENTRY_W-1:0] threshold;
 
   tcr_det_table #(
       .ENTRY_W(ENTRY_W)

@@ -21,7 +21,7 @@ module tcr_det_rel
     // sector fields, which change only while no ready word is in these stages
     input logic [HYPS-1:0][BOUNDARIES-1:0][ENTRY_W-1:0] threshold,
     input logic [1:0][DTAB_W-1:0] dtab,
-    input logic [BOUNDARIES-1:0][REL_SCALE_W-1:0] rel_scale,
+    input logic [LANES-1:0][BOUNDARIES-1:0][REL_SCALE_W-1:0] rel_scale,  // a copy for each lane
     input logic [REL_SHIFT_W-1:0] rel_shift,
     tcr_det_if.source out
 );
@@ -174,10 +174,10 @@ module tcr_det_rel
             != dtab[r2_case[lane]][r2_above[lane]^BOUNDARIES'(1<<b)];
 
         if (r2_magnitude[lane][b][FACTOR_W]) begin
-          product[lane][b] = {rel_scale[b], FACTOR_W'(0)};
+          product[lane][b] = {rel_scale[lane][b], FACTOR_W'(0)};
         end else begin
           product[lane][b] = SCALED_W'(r2_magnitude[lane][b][FACTOR_W-1:0]) *
-              SCALED_W'(rel_scale[b]);
+              SCALED_W'(rel_scale[lane][b]);
         end
         whole[lane][b]  = FINE_W'(product[lane][b] >> DET_COEF_FRAC);
         scaled[lane][b] = whole[lane][b] >> rel_shift;

@@ -10,7 +10,7 @@ module tcr_det_table
     input logic [SNAP_W-1:0] snapshot,
     output logic [FILTERS-1:0][FILTER_TAPS-1:0][DET_COEF_W-1:0] coef,
     output logic [1:0][DTAB_W-1:0] dtab,
-    output logic [BOUNDARIES-1:0][REL_SCALE_W-1:0] rel_scale,
+    output logic [LANES-1:0][BOUNDARIES-1:0][REL_SCALE_W-1:0] rel_scale,  // a copy for each lane
     output logic [REL_SHIFT_W-1:0] rel_shift,
     output logic [HYPS-1:0][BOUNDARIES-1:0][ENTRY_W-1:0] threshold
 );
@@ -70,15 +70,30 @@ module tcr_det_table
     if (!rst_n) begin
       coef      <= '0;
       dtab      <= '0;
-      rel_scale <= '0;
       rel_shift <= '0;
     end else if (start) begin
       coef      <= snapshot[F_DET_Q+:FILTERS*FILTER_TAPS*DET_COEF_W];
       dtab      <= snapshot[F_DTAB+:CASES*DTAB_W];
-      rel_scale <= snapshot[F_REL_SCALE+:BOUNDARIES*REL_SCALE_W];
       rel_shift <= snapshot[F_REL_SHIFT+:REL_SHIFT_W];
     end
   end
+
+  // Each lane's reliability multipliers read a copy of their own, because one
+  // scale register for all eight lanes is a fan-out on the multiply path. The
+  // keep attribute stops synthesis from joining the copies again.
+  (* keep *) logic [LANES-1:0][BOUNDARIES-1:0][REL_SCALE_W-1:0] scale_copy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scale_copy <= '0;
+    end else if (start) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        scale_copy[lane] <= snapshot[F_REL_SCALE+:BOUNDARIES*REL_SCALE_W];
+      end
+    end
+  end
+
+  assign rel_scale = scale_copy;
 
   always_ff @(posedge clk) begin
     if (start) begin

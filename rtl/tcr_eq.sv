@@ -18,6 +18,8 @@ module tcr_eq
   localparam int unsigned PRODUCT_W = EQ_COEF_W + SAMPLE_W;
   localparam int unsigned FIR_W = PRODUCT_W + $clog2(EQ_TAPS);
   localparam int unsigned SCALED_W = FIR_W + EQ_GAIN_W + 1;
+  localparam int unsigned GAIN_SPLIT = EQ_GAIN_W / 2;  // gain bits of the low partial product
+  localparam int unsigned PARTIAL_W = FIR_W + GAIN_SPLIT;
   localparam int unsigned ROUND_SHIFT = 16;
   localparam int unsigned LEVEL_W = SCALED_W - ROUND_SHIFT + 1;
   localparam int unsigned SLICE_CMP_W = SLICE_W + 2;
@@ -163,6 +165,23 @@ module tcr_eq
   );
 
   // TAP, GAIN AND DC ACCUMULATORS
+  // Every tap has its own copy of the LMS shift, because one decoded shift for
+  // all ten taps is a fan-out on the update path. The keep attribute stops
+  // synthesis from joining the copies again.
+  (* keep *) logic [ADAPT_SHIFT_W-1:0] tap_shift[EQ_TAPS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < EQ_TAPS; t++) begin
+        tap_shift[t] <= '0;
+      end
+    end else if (load_fields) begin
+      for (int t = 0; t < EQ_TAPS; t++) begin
+        tap_shift[t] <= snap.data[F_LMS_SHIFT+:ADAPT_SHIFT_W];
+      end
+    end
+  end
+
   // Each entering word takes the update that falls due on it, or the snapshot on
   // its change-over word, and uses the values that result.
   tap_acc_t                     tap_acc_q     [EQ_TAPS];
@@ -178,7 +197,8 @@ module tcr_eq
     gain_sum_t gain_sum;
     dc_sum_t   dc_sum;
     for (int t = 0; t < EQ_TAPS; t++) begin
-      tap_sum = tap_sum_t'(tap_acc_q[t]) - (tap_sum_t'(lms_error[t]) <<< (ACC_FRAC - int'(lms_shift)));
+      tap_sum = tap_sum_t'(tap_acc_q[t])
+          - (tap_sum_t'(lms_error[t]) <<< (ACC_FRAC - int'(tap_shift[t])));
       if (load_fields) begin
         tap_acc_next[t] = tap_acc_t'($signed(snap.data[F_EQ_TAP+EQ_COEF_W*t+:EQ_COEF_W])) <<<
             ACC_FRAC;
@@ -299,16 +319,15 @@ module tcr_eq
   end
 
   // FIR
-  logic                        s1_valid;
-  logic        [    LANES-1:0] s1_gate;
-  logic                        s1_read_start;
-  logic                        s1_sector_start;
-  logic                        s1_read_end;
-  logic        [EQ_GAIN_W-1:0] s1_gain;
-  logic signed [  EQ_DC_W-1:0] s1_dc;
-  logic        [  SLICE_W-1:0] s1_slice;
-  logic signed [    FIR_W-1:0] fir_sum         [LANES];
-  logic signed [    FIR_W-1:0] s1_fir          [LANES];
+  logic                      s1_valid;
+  logic        [  LANES-1:0] s1_gate;
+  logic                      s1_read_start;
+  logic                      s1_sector_start;
+  logic                      s1_read_end;
+  logic signed [EQ_DC_W-1:0] s1_dc;
+  logic        [SLICE_W-1:0] s1_slice;
+  logic signed [  FIR_W-1:0] fir_sum         [LANES];
+  logic signed [  FIR_W-1:0] s1_fir          [LANES];
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -339,22 +358,30 @@ module tcr_eq
     end
   end
 
+  // The gain has a copy for each lane, kept apart in synthesis, to cut its fan-out.
+  (* keep *) logic [EQ_GAIN_W-1:0] s1_gain[LANES];
+
   always_ff @(posedge clk) begin
-    s1_fir   <= fir_sum;
-    s1_gain  <= s0_gain;
+    s1_fir <= fir_sum;
+    for (int lane = 0; lane < LANES; lane++) begin
+      s1_gain[lane] <= s0_gain;
+    end
     s1_dc    <= s0_dc;
     s1_slice <= s0_slice;
   end
 
   // GAIN
-  logic                       s2_valid;
-  logic        [   LANES-1:0] s2_gate;
-  logic                       s2_read_start;
-  logic                       s2_sector_start;
-  logic                       s2_read_end;
-  logic signed [ EQ_DC_W-1:0] s2_dc;
-  logic        [ SLICE_W-1:0] s2_slice;
-  logic signed [SCALED_W-1:0] s2_scaled       [LANES];
+  // The gain multiply is split into two partial products of five gain bits each,
+  // and the rounding stage adds them.
+  logic                        s2_valid;
+  logic        [    LANES-1:0] s2_gate;
+  logic                        s2_read_start;
+  logic                        s2_sector_start;
+  logic                        s2_read_end;
+  logic signed [  EQ_DC_W-1:0] s2_dc;
+  logic        [  SLICE_W-1:0] s2_slice;
+  logic signed [PARTIAL_W-1:0] s2_low          [LANES];
+  logic signed [PARTIAL_W-1:0] s2_high         [LANES];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -376,11 +403,13 @@ module tcr_eq
     s2_dc    <= s1_dc;
     s2_slice <= s1_slice;
     for (int lane = 0; lane < LANES; lane++) begin
-      s2_scaled[lane] <= SCALED_W'(s1_fir[lane]) * $signed(SCALED_W'(s1_gain));
+      s2_low[lane]  <= s1_fir[lane] * $signed({1'b0, s1_gain[lane][GAIN_SPLIT-1:0]});
+      s2_high[lane] <= s1_fir[lane] * $signed({1'b0, s1_gain[lane][EQ_GAIN_W-1:GAIN_SPLIT]});
     end
   end
 
   // ROUNDING, DC AND SLICER
+  logic signed [   SCALED_W-1:0] rounded   [LANES];
   logic signed [    LEVEL_W-1:0] level     [LANES];
   logic signed [       EQ_W-1:0] z_next    [LANES];
   logic        [     TENT_W-1:0] tent_next [LANES];
@@ -392,7 +421,9 @@ module tcr_eq
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      level[lane] = LEVEL_W'((s2_scaled[lane] + ROUND_HALF) >>> ROUND_SHIFT) + LEVEL_W'(s2_dc);
+      rounded[lane] = (SCALED_W'(s2_high[lane]) <<< GAIN_SPLIT) + SCALED_W'(s2_low[lane])
+          + ROUND_HALF;
+      level[lane] = LEVEL_W'(rounded[lane] >>> ROUND_SHIFT) + LEVEL_W'(s2_dc);
       if (level[lane] > Z_MAX) begin
         z_next[lane] = EQ_W'(Z_MAX);
       end else if (level[lane] < Z_MIN) begin

@@ -50,9 +50,8 @@ module tcr_itr_acq
   } group_t;
 
   // POSITION
-  group_t               s1_group;
-  logic   [ BASE_W-1:0] s1_base  [LANES];
-  logic   [PHASE_W-1:0] s1_phase [LANES];
+  group_t              s1_group;
+  logic   [BASE_W-1:0] s1_base  [LANES];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -69,8 +68,7 @@ module tcr_itr_acq
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < LANES; j++) begin
-      s1_base[j]  <= tap_base[j];
-      s1_phase[j] <= phase[j];
+      s1_base[j] <= tap_base[j];
     end
   end
 
@@ -148,6 +146,18 @@ module tcr_itr_acq
       9'd0
   };
 
+  // The coefficients are looked up before the register to keep the table out of
+  // the next stage, whose sums feed the error terms.
+  logic [COS_W-1:0] s1_near_cosine[LANES];
+  logic [COS_W-1:0] s1_far_cosine [LANES];
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < LANES; j++) begin
+      s1_near_cosine[j] <= COSINE[(PHASE_W+1)'(phase[j])];
+      s1_far_cosine[j]  <= COSINE[(PHASE_W+1)'(PHASES-int'(phase[j]))];
+    end
+  end
+
   logic s2_valid;
   logic s2_enable;
   logic [COUNT_W-1:0] s2_count;
@@ -178,28 +188,52 @@ module tcr_itr_acq
     end
   end
 
-  always_ff @(posedge clk) begin
+  quarter_t lane_value[LANES];
+
+  always_comb begin
     for (int j = 0; j < LANES; j++) begin
       logic signed [ADC_W-1:0] near;
       logic signed [ADC_W-1:0] far;
       near = $signed(window[WINDOW_IDX_W'(s1_base[j])+WINDOW_IDX_W'(4)]);
-      far  = $signed(window[WINDOW_IDX_W'(s1_base[j])+WINDOW_IDX_W'(5)]);
-      s2_value[j] <= quarter_t'($signed(
-          {1'b0, COSINE[(PHASE_W+1)'(s1_phase[j])]}
-      )) * quarter_t'(near) + quarter_t'($signed(
-          {1'b0, COSINE[(PHASE_W+1)'(PHASES-int'(s1_phase[j]))]}
-      )) * quarter_t'(far);
+      far = $signed(window[WINDOW_IDX_W'(s1_base[j])+WINDOW_IDX_W'(5)]);
+      lane_value[j] = quarter_t'($signed({1'b0, s1_near_cosine[j]})) * quarter_t'(near) +
+          quarter_t'($signed({1'b0, s1_far_cosine[j]})) * quarter_t'(far);
     end
   end
 
-  // PHASE ERROR
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < LANES; j++) begin
+      s2_value[j] <= lane_value[j];
+    end
+  end
+
+  // PHASE ERROR TERMS
   // With the 2T samples at +A, 0, -A, 0 from pattern phase 0, each bit k adds
   // v(k) p(k-1) - v(k-1) p(k), where one of the two expected values is zero.
-  // A bit expected at +A or -A with the other sign or zero ends the preamble.
+  // Gathered per value, a bit at an odd phase counts once, or twice if the next
+  // bit is in the group too, and a bit at an even phase not at all. The terms
+  // are weighted here so that the next stage adds only five. A negative term is
+  // kept as its ones' complement and its one is counted in s2_carry, because a
+  // negation after the interpolation would not fit in this stage.
+  localparam int unsigned TERM_W = QUARTER_W + 1;
+  localparam int unsigned PAIRS = LANES / 2;
+  localparam int unsigned CARRY_W = $clog2(PAIRS + 1);
+
+  typedef logic signed [TERM_W-1:0] term_t;
+
+  logic [LANES-1:0] lane_used;
+  logic [LANES-1:0] next_used;
+  logic [LANES-1:0] lane_minus;
+  logic [1:0] first_phase;
+  logic [CARRY_W-1:0] carry_next;
+  logic [CARRY_W-1:0] s2_carry;
+  term_t lane_term[LANES];
+  term_t pair_next[PAIRS];
+  term_t s2_pair[PAIRS];
+  term_t last_term_next;
+  term_t s2_last_term;
+  quarter_t last_next;
   quarter_t last_q;  // last bit of the previous group
-  error_t  error;
-  logic    broken;
-  logic    stopped_q;  // the pattern broke since the window opened
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -209,26 +243,72 @@ module tcr_itr_acq
     end
   end
 
+  assign first_phase = s1_group.first + pattern;
+  assign last_next   = s2_valid ? s2_value[LANE_W'(s2_count-1'b1)] : last_q;
+
   always_comb begin
-    quarter_t current;
-    quarter_t previous;
-    error  = '0;
+    logic [1:0] lane_phase;
+    for (int j = 0; j < LANES; j++) begin
+      lane_used[j] = COUNT_W'(j) < s1_group.count;
+    end
+    next_used = lane_used >> 1;
+
+    for (int j = 0; j < LANES; j++) begin
+      lane_phase = first_phase + 2'(j);
+      lane_minus[j] = lane_phase[0] && lane_used[j] && lane_phase[1];
+      if (lane_phase[0] && next_used[j]) begin
+        lane_term[j] = term_t'(lane_value[j]) <<< 1;
+      end else if (lane_phase[0] && lane_used[j]) begin
+        lane_term[j] = term_t'(lane_value[j]);
+      end else begin
+        lane_term[j] = '0;
+      end
+    end
+
+    // Of two neighbouring lanes only the one at an odd phase has a term.
+    carry_next = '0;
+    for (int i = 0; i < PAIRS; i++) begin
+      pair_next[i] = (lane_term[2*i] | lane_term[2*i+1])
+          ^ {TERM_W{lane_minus[2*i] || lane_minus[2*i+1]}};
+      carry_next = carry_next + CARRY_W'(lane_minus[2*i] || lane_minus[2*i+1]);
+    end
+
+    if (!lane_used[0] || first_phase[0]) begin
+      last_term_next = '0;
+    end else if (first_phase[1]) begin
+      last_term_next = term_t'(last_next);
+    end else begin
+      last_term_next = -term_t'(last_next);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s2_pair      <= pair_next;
+    s2_carry     <= carry_next;
+    s2_last_term <= last_term_next;
+  end
+
+  // PHASE ERROR
+  // A bit expected at +A or -A with the other sign or zero ends the preamble.
+  error_t error;
+  logic   broken;
+  logic   stopped_q;  // the pattern broke since the window opened
+
+  always_comb begin
+    error = error_t'(s2_last_term) + error_t'(s2_carry);
+    for (int i = 0; i < PAIRS; i++) begin
+      error = error + error_t'(s2_pair[i]);
+    end
+  end
+
+  always_comb begin
     broken = 1'b0;
     for (int j = 0; j < LANES; j++) begin
-      current  = s2_value[j];
-      previous = (j == 0) ? last_q : s2_value[j-1];
       if (s2_used[j]) begin
         case (s2_phase[j])
-          2'd0: begin
-            error  = error - error_t'(previous);
-            broken = broken || current <= 0;
-          end
-          2'd1: error = error + error_t'(current);
-          2'd2: begin
-            error  = error + error_t'(previous);
-            broken = broken || current >= 0;
-          end
-          default: error = error - error_t'(current);
+          2'd0: broken = broken || s2_value[j] <= 0;
+          2'd2: broken = broken || s2_value[j] >= 0;
+          default: ;
         endcase
       end
     end

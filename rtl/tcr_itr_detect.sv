@@ -84,7 +84,7 @@ module tcr_itr_detect
   dft_t cosine;
   dft_t sine;
   logic [SPREAD_W-1:0] spread;  // sum of |y(k) - y(k-2)|
-  logic [SPREAD_W-1:0] residue;  // sum of |y(k) + y(k-2) - y(k-1) - y(k-3)|
+  logic [SPREAD_W-1:0] residue[2];  // sums of |y(k) + y(k-2) - y(k-1) - y(k-3)| of each half word
 
   always_comb begin
     for (int i = 0; i < 3; i++) begin
@@ -95,15 +95,19 @@ module tcr_itr_detect
     end
   end
 
+  // Each bend magnitude is summed as its ones' complement plus its sign bit, so
+  // the eight negations share the carry chain of the sum. The two halves of the
+  // residue are added by the 2T test.
   always_comb begin
     logic signed [  SAMPLE_W:0] difference;
     logic        [  SAMPLE_W:0] magnitude;
     logic signed [SAMPLE_W+2:0] bend;
-    logic        [SAMPLE_W+2:0] bend_magnitude;
+    logic                       bend_negative;
+    logic                       half;
     cosine  = '0;
     sine    = '0;
     spread  = '0;
-    residue = '0;
+    residue = '{default: '0};
     for (int i = 0; i < LANES; i++) begin
       case (i % 4)
         0: cosine = cosine + dft_t'(y[i+3]);
@@ -116,8 +120,10 @@ module tcr_itr_detect
       spread = spread + SPREAD_W'(magnitude);
       bend = (SAMPLE_W + 3)'(y[i+3]) + (SAMPLE_W + 3)'(y[i+1]) - (SAMPLE_W + 3)'(y[i+2])
           - (SAMPLE_W + 3)'(y[i]);
-      bend_magnitude = bend[SAMPLE_W+2] ? -bend : bend;
-      residue = residue + SPREAD_W'(bend_magnitude);
+      bend_negative = bend[SAMPLE_W+2];
+      half = i >= LANES / 2;
+      residue[half] = residue[half] + SPREAD_W'(bend ^ {(SAMPLE_W + 3) {bend_negative}})
+          + SPREAD_W'(bend_negative);
     end
   end
 
@@ -139,7 +145,7 @@ module tcr_itr_detect
   dft_t                  s1_cosine;
   dft_t                  s1_sine;
   logic [  SPREAD_W-1:0] s1_spread;
-  logic [  SPREAD_W-1:0] s1_residue;
+  logic [  SPREAD_W-1:0] s1_residue      [2];
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -149,7 +155,7 @@ module tcr_itr_detect
       s1_cosine       <= '0;
       s1_sine         <= '0;
       s1_spread       <= '0;
-      s1_residue      <= '0;
+      s1_residue      <= '{default: '0};
     end else begin
       s1_valid        <= word_valid;
       s1_sector_start <= word_valid && word_sector_start;
@@ -171,17 +177,20 @@ module tcr_itr_detect
   logic             armed_q;
   logic [RUN_W-1:0] run_q;
   logic [RUN_W-1:0] run_next;
-  dft_t             cosine_q   [RUN_WORDS-1];
-  dft_t             sine_q     [RUN_WORDS-1];
+  dft_t             cosine_q       [RUN_WORDS-1];
+  dft_t             sine_q         [RUN_WORDS-1];
   sum_t             cosine_sum;
   sum_t             sine_sum;
+  sum_t             cosine_negated;
+  sum_t             sine_negated;
   logic             found;
 
   assign amplitude = AMP_W'(s1_cosine[DFT_W-1] ? -s1_cosine : s1_cosine)
       + AMP_W'(s1_sine[DFT_W-1] ? -s1_sine : s1_sine);
   assign like = amplitude >= AMP_W'(MIN_AMPLITUDE)
       && (SPREAD_W + 3)'(5) * (SPREAD_W + 3)'(amplitude) >= (SPREAD_W + 3)'(2) * (SPREAD_W + 3)'(s1_spread)
-      && (SPREAD_W + 1)'(2) * (SPREAD_W + 1)'(s1_residue) <= (SPREAD_W + 1)'(s1_spread);
+      && (SPREAD_W + 2)'(2) * ((SPREAD_W + 2)'(s1_residue[0]) + (SPREAD_W + 2)'(s1_residue[1]))
+      <= (SPREAD_W + 2)'(s1_spread);
 
   always_comb begin
     if (!like) begin
@@ -197,12 +206,17 @@ module tcr_itr_detect
 
   assign found = s1_valid && (armed_q || s1_sector_start) && run_next == RUN_W'(RUN_WORDS);
 
+  // The negated sums are formed beside the sums rather than behind them.
   always_comb begin
-    cosine_sum = sum_t'(s1_cosine);
-    sine_sum   = sum_t'(s1_sine);
+    cosine_sum     = sum_t'(s1_cosine);
+    sine_sum       = sum_t'(s1_sine);
+    cosine_negated = -sum_t'(s1_cosine);
+    sine_negated   = -sum_t'(s1_sine);
     for (int w = 0; w < RUN_WORDS - 1; w++) begin
-      cosine_sum = cosine_sum + sum_t'(cosine_q[w]);
-      sine_sum   = sine_sum + sum_t'(sine_q[w]);
+      cosine_sum     = cosine_sum + sum_t'(cosine_q[w]);
+      sine_sum       = sine_sum + sum_t'(sine_q[w]);
+      cosine_negated = cosine_negated - sum_t'(cosine_q[w]);
+      sine_negated   = sine_negated - sum_t'(sine_q[w]);
     end
   end
 
@@ -227,8 +241,10 @@ module tcr_itr_detect
   end
 
   // X and Y are the sums' cosine and minus sine parts, so the 2T phase is atan2(Y, X).
-  sum_t s2_x;
-  sum_t s2_y;
+  sum_t             s2_x;
+  sum_t             s2_y;
+  logic [MAG_W-1:0] s2_x_size;  // |X|
+  logic [MAG_W-1:0] s2_y_size;  // |Y|
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -236,17 +252,22 @@ module tcr_itr_detect
       detect_word <= '0;
       s2_x        <= '0;
       s2_y        <= '0;
+      s2_x_size   <= '0;
+      s2_y_size   <= '0;
     end else begin
       detect <= found;
       if (found) begin
         detect_word <= s1_word;
         s2_x        <= cosine_sum;
-        s2_y        <= -sine_sum;
+        s2_y        <= sine_negated;
+        s2_x_size   <= MAG_W'(cosine_sum[SUM_W-1] ? cosine_negated : cosine_sum);
+        s2_y_size   <= MAG_W'(sine_negated[SUM_W-1] ? sine_sum : sine_negated);
       end
     end
   end
 
   // QUADRANT AND OCTANT
+  // Every quadrant folds (X, Y) onto |X| and |Y|, which swap places in quadrants 1 and 3.
   logic [      1:0] quadrant;
   logic [MAG_W-1:0] along;
   logic [MAG_W-1:0] across;
@@ -254,31 +275,24 @@ module tcr_itr_detect
   always_comb begin
     if (s2_x > 0 && s2_y >= 0) begin
       quadrant = 2'd0;
-      along    = MAG_W'(s2_x);
-      across   = MAG_W'(s2_y);
     end else if (s2_x <= 0 && s2_y > 0) begin
       quadrant = 2'd1;
-      along    = MAG_W'(s2_y);
-      across   = MAG_W'(-s2_x);
     end else if (s2_x < 0 && s2_y <= 0) begin
       quadrant = 2'd2;
-      along    = MAG_W'(-s2_x);
-      across   = MAG_W'(-s2_y);
     end else if (s2_y < 0) begin
       quadrant = 2'd3;
-      along    = MAG_W'(-s2_y);
-      across   = MAG_W'(s2_x);
     end else begin
       quadrant = 2'd0;
-      along    = '0;
-      across   = '0;
     end
+    along  = quadrant[0] ? s2_y_size : s2_x_size;
+    across = quadrant[0] ? s2_x_size : s2_y_size;
   end
 
   // ARCTANGENT
   // The octant index is the number of thresholds with 1024 a >= T b, a and b the
   // smaller and larger magnitude. Every fourth threshold is tested first, then
-  // the three below the first one that failed.
+  // the three below the first one that failed. The first tests are made for both
+  // orders of |X| and |Y| while the two are compared.
   localparam int unsigned COARSE = OCTANT_STEPS / 4;
   localparam int unsigned COARSE_W = $clog2(COARSE + 1);
 
@@ -287,20 +301,36 @@ module tcr_itr_detect
     return (PRODUCT_W'(minor) << TAN_SHIFT) >= PRODUCT_W'(major) * PRODUCT_W'(limit);
   endfunction
 
-  logic [MAG_W-1:0] minor;
-  logic [MAG_W-1:0] major;
+  // The tests pass for a run of the lowest thresholds, because these rise, so
+  // the count is the place of the last test that passes.
+  function automatic logic [COARSE_W-1:0] run_length(input logic [COARSE-1:0] passed);
+    logic [  COARSE-1:0] last;
+    logic [COARSE_W-1:0] length;
+    last   = passed & ~(passed >> 1);
+    length = '0;
+    for (int j = 0; j < COARSE; j++) begin
+      if (last[j]) begin
+        length = length | COARSE_W'(j + 1);
+      end
+    end
+    return length;
+  endfunction
+
+  logic [   MAG_W-1:0] minor;
+  logic [   MAG_W-1:0] major;
+  logic [  COARSE-1:0] x_minor_passed;
+  logic [  COARSE-1:0] y_minor_passed;
   logic [COARSE_W-1:0] coarse;
 
   assign minor = (across > along) ? along : across;
   assign major = (across > along) ? across : along;
 
   always_comb begin
-    coarse = '0;
     for (int j = 0; j < COARSE; j++) begin
-      if (passes(minor, major, TAN_LIMIT[4*j+3])) begin
-        coarse = coarse + 1'b1;
-      end
+      x_minor_passed[j] = passes(s2_x_size, s2_y_size, TAN_LIMIT[4*j+3]);
+      y_minor_passed[j] = passes(s2_y_size, s2_x_size, TAN_LIMIT[4*j+3]);
     end
+    coarse = (s2_x_size > s2_y_size) ? run_length(y_minor_passed) : run_length(x_minor_passed);
   end
 
   logic                s3_valid;
@@ -333,47 +363,51 @@ module tcr_itr_detect
     end
   end
 
-  logic [INDEX_W:0] octant_count;
+  logic [        2:0] fine_passed;
+  logic [  INDEX_W:0] octant_count;
+  logic [ANGLE_W-1:0] remainder;  // 64 less the octant count
+  logic [ANGLE_W-1:0] angle;
 
   always_comb begin
-    octant_count = (INDEX_W + 1)'(s3_coarse) << 2;
+    for (int i = 0; i < 3; i++) begin
+      fine_passed[i] =
+          passes(s3_minor, s3_major, TAN_LIMIT[INDEX_W'(s3_coarse)*INDEX_W'(4)+INDEX_W'(i)]);
+    end
     if (s3_coarse != COARSE_W'(COARSE)) begin
-      for (int i = 0; i < 3; i++) begin
-        if (passes(
-                s3_minor, s3_major, TAN_LIMIT[INDEX_W'(s3_coarse)*INDEX_W'(4)+INDEX_W'(i)]
-            )) begin
-          octant_count = octant_count + 1'b1;
-        end
-      end
+      octant_count = {COARSE_W'(s3_coarse), 2'(run_length(COARSE'(fine_passed)))};
+    end else begin
+      octant_count = (INDEX_W + 1)'(s3_coarse) << 2;
     end
   end
 
-  logic               s4_valid;
-  logic [ANGLE_W-1:0] s4_angle;
-  logic [        1:0] s4_quadrant;
-
   // q in 64ths of a quarter turn; the upper octant counts down from 64
+  assign remainder = ANGLE_W'(ANGLE_STEPS) - ANGLE_W'(octant_count);
+  assign angle = s3_zero ? '0 : s3_upper ? remainder : ANGLE_W'(octant_count);
+
+  // The jump is d = (64 - q) mod 64 in 64ths of a bit. It is set here, so the
+  // multiply after this stage starts from a register.
+  logic              s4_valid;
+  logic [FRAC_W-1:0] s4_fraction;
+  logic              s4_turned;  // q is not zero
+  logic [       1:0] s4_quadrant;
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       s4_valid    <= 1'b0;
-      s4_angle    <= '0;
+      s4_fraction <= '0;
+      s4_turned   <= 1'b0;
       s4_quadrant <= '0;
     end else begin
       s4_valid <= s3_valid;
       if (s3_valid) begin
-        s4_angle    <= s3_zero ? '0 : s3_upper ? ANGLE_W'(ANGLE_STEPS) - ANGLE_W'(octant_count)
-            : ANGLE_W'(octant_count);
+        s4_fraction <= s3_zero ? '0 : s3_upper ? FRAC_W'(octant_count) : FRAC_W'(remainder);
+        s4_turned   <= angle != '0;
         s4_quadrant <= s3_quadrant;
       end
     end
   end
 
   // JUMP
-  // The jump is d = (64 - q) mod 64 in 64ths of a bit.
-  logic [FRAC_W-1:0] fraction;
-
-  assign fraction = FRAC_W'(ANGLE_W'(ANGLE_STEPS) - s4_angle);
-
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       jump_valid <= 1'b0;
@@ -382,8 +416,8 @@ module tcr_itr_detect
     end else begin
       jump_valid <= s4_valid;
       if (s4_valid) begin
-        jump    <= OMEGA_W'(((OMEGA_W + FRAC_W)'(omega) * (OMEGA_W + FRAC_W)'(fraction)) >> FRAC_W);
-        pattern <= s4_quadrant + 2'(s4_angle != '0);
+        jump <= OMEGA_W'(((OMEGA_W + FRAC_W)'(omega) * (OMEGA_W + FRAC_W)'(s4_fraction)) >> FRAC_W);
+        pattern <= s4_quadrant + 2'(s4_turned);
       end
     end
   end

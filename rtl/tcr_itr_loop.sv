@@ -56,6 +56,7 @@ module tcr_itr_loop
   typedef logic signed [BOUND_W-1:0] bound_t;
   typedef logic signed [BOUND_W+1:0] excess_t;
   typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [SUM_W:0] wide_t;
 
   localparam logic [OMEGA_W-1:0] STEP_MIN = OMEGA_W'(1) << NCO_FRAC_W;
   localparam logic [OMEGA_W-1:0] STEP_MAX = OMEGA_W'(19_173_961);  // largest Q2.24 below 8/7
@@ -191,7 +192,7 @@ module tcr_itr_loop
   pos_t integ_mult_q[STEPS];
   bound_t low_q;  // step minimum less the integrator
   bound_t high_q;  // step maximum less the integrator
-  sum_t integ_sum;
+  logic [INT_W-1:0] integ_sum;
   logic [INT_W-1:0] integ_next;
 
   logic [OMEGA_W-1:0] remaining;
@@ -203,15 +204,17 @@ module tcr_itr_loop
   logic [OMEGA_W-1:0] kick_next;
 
   assign integ_step = integ_q[INT_FRAC-NCO_FRAC_W+:OMEGA_W];
-  assign integ_sum  = sum_t'(integ_q) + sum_t'(delta_in);
+  assign integ_sum  = integ_q + INT_W'(delta_in);
 
+  // The bounds are tested on sums of their own rather than on integ_sum, so the
+  // tests and the sum take one carry chain each side by side.
   always_comb begin
-    if (integ_sum < sum_t'(integ_low_q)) begin
+    if (wide_t'(integ_q) + wide_t'(delta_in) - wide_t'(integ_low_q) < 0) begin
       integ_next = integ_low_q;
-    end else if (integ_sum > sum_t'(integ_high_q)) begin
+    end else if (wide_t'(integ_high_q) - wide_t'(integ_q) - wide_t'(delta_in) < 0) begin
       integ_next = integ_high_q;
     end else begin
-      integ_next = INT_W'(integ_sum);
+      integ_next = integ_sum;
     end
   end
 
@@ -335,12 +338,27 @@ module tcr_itr_loop
 
   // STEP MULTIPLES
   // j times the clamped step is the clamp of j times the sum, so no multiple
-  // waits for the clamp.
-  logic signed [PROP_W-1:0] prop;
+  // waits for the clamp. A jump's eighth that is cut to high_q takes multiples
+  // of their own, so the cut does not delay the sums.
+  function automatic pos_t step_multiple(input logic signed [PROP_W-1:0] term, input pos_t times,
+                                         input pos_t base, input bound_t low, input bound_t high);
+    if (bound_t'(term) < low) return pos_t'(STEP_MIN) * times;
+    if (bound_t'(term) > high) return pos_t'(STEP_MAX) * times;
+    return base + pos_t'(term) * times;
+  endfunction
+
+  logic                     jump_first;
+  logic                     jump_cut;
+  logic signed [PROP_W-1:0] prop;  // term when the jump is not cut
+  logic signed [PROP_W-1:0] prop_cut;
+
+  assign jump_first = jump_start && jump_state_q == JUMP_IDLE;
+  assign jump_cut   = jump_first && bound_t'(jump_eighth) > high_q;
+  assign prop_cut   = PROP_W'(OMEGA_W'(high_q));
 
   always_comb begin
-    if (jump_start && jump_state_q == JUMP_IDLE) begin
-      prop = PROP_W'(jump_spread);
+    if (jump_first) begin
+      prop = PROP_W'(jump_eighth);
     end else if (use_error) begin
       prop = prop_in;
     end else begin
@@ -359,12 +377,10 @@ module tcr_itr_loop
       end
     end else begin
       for (int j = 0; j < STEPS; j++) begin
-        if (bound_t'(prop) < low_q) begin
-          step_mult[j] <= pos_t'(STEP_MIN) * pos_t'(j);
-        end else if (bound_t'(prop) > high_q) begin
-          step_mult[j] <= pos_t'(STEP_MAX) * pos_t'(j);
+        if (jump_cut) begin
+          step_mult[j] <= step_multiple(prop_cut, pos_t'(j), integ_mult_q[j], low_q, high_q);
         end else begin
-          step_mult[j] <= integ_mult_q[j] + pos_t'(prop) * pos_t'(j);
+          step_mult[j] <= step_multiple(prop, pos_t'(j), integ_mult_q[j], low_q, high_q);
         end
       end
     end
