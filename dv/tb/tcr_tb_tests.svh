@@ -1,6 +1,7 @@
     function automatic longint test_budget(string name);
       case (name)
         "single_sector": return 20_000;
+        "mark_errors": return 30_000;
         "back_to_back": return 40_000;
         "zone_switch_b2b": return 45_000;
         "mark_window_end": return 30_000;
@@ -100,6 +101,23 @@
       expect_events(EV_SECTOR_END, 1);
       expect_events(EV_SYNC_TIMEOUT, 0);
       expect_events(EV_ABORT, 0);
+    endtask
+
+    // MARK ERRORS
+    // Two written NRZI errors in the mark invert the levels between them, so
+    // only the NRZI distance finds it; one error is found by either form.
+    task automatic test_mark_errors();
+      bring_up();
+      mark_start();
+      step = "marks with two and one written errors";
+      lay_sectors(2);
+      tcr_chan_corrupt_mark(laid[0], 2);
+      tcr_chan_corrupt_mark(laid[1], 1);
+      read_all(0, phase_q);
+      drain();
+      expect_delivered(2);
+      expect_events(EV_SYNC_FOUND, 2);
+      expect_events(EV_SYNC_TIMEOUT, 0);
     endtask
 
     // BACK TO BACK
@@ -1591,6 +1609,7 @@
     task automatic run_test();
       case (test_name)
         "single_sector": test_single_sector();
+        "mark_errors": test_mark_errors();
         "back_to_back": test_back_to_back();
         "zone_switch_b2b": test_zone_switch_b2b();
         "mark_window_end": test_mark_window_end();
