@@ -17,6 +17,8 @@ import sys
 UNITS = ["itr", "eq", "det", "sync", "moddec", "rsdec", "regs"]
 HEADER = "id\tunit\tkind\tfile\told\tnew\ttest"
 WALL_LIMIT = 900  # seconds
+WAIVED = "waived: "  # a test column starting so gives the reason of a waiver
+MAX_WAIVED = 2
 
 # Fault operators, tried in this order on a drawn line.
 OPERATORS = [
@@ -124,6 +126,8 @@ def draw(args):
 
 
 def run_one(row):
+    if row["test"].startswith(WAIVED):
+        return row, "waived"
     work = os.path.abspath(os.path.join(os.environ.get("BUILD", "build"), "mutants", row["id"]))
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
@@ -152,12 +156,15 @@ def run(args):
     rows = read_table(args.table)
     active = set(args.units.split(",")) if args.units else None
     chosen = [row for row in rows if active is None or row["unit"] in active]
+    waived = sum(row["test"].startswith(WAIVED) for row in rows)
+    if waived > MAX_WAIVED:
+        sys.exit(f"{waived} waived rows, at most {MAX_WAIVED} are allowed")
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, verdict in pool.map(run_one, chosen):
             print(f"{row['id']} {row['unit']} {row['kind']} {row['file']}: {verdict}", flush=True)
-            failed += verdict != "killed"
-    print(f"{len(chosen) - failed} of {len(chosen)} mutants killed")
+            failed += verdict not in ("killed", "waived")
+    print(f"{len(chosen) - failed} of {len(chosen)} mutants killed or waived")
     sys.exit(1 if failed else 0)
 
 

@@ -180,6 +180,17 @@ module tcr_det_chk
   assert property (@(posedge clk) disable iff (!rst_n) in_flight < (PTR_W + 1)'(DEPTH))
   else $error("detector holds too many words");
 
+  // Marks are held between words, but a new one only comes with its word.
+  a_mark_with_word :
+  assert property (@(posedge clk) disable iff (!rst_n) ($rose(
+      out_read_end
+  ) || $rose(
+      out_read_start
+  ) || $rose(
+      out_sector_start
+  )) |-> out_valid)
+  else $error("detector word mark raised without a word");
+
   a_word_from_input :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> in_flight != '0)
   else $error("detector word out of nothing");
