@@ -69,9 +69,25 @@ The tools behind each step are listed in `tools/README.rst`.
 | First beat after the last bit's last-tap ADC cycle | fixed, at most 1,500 | 1,344 in every test | `make test` |
 | Sync at the exact bit, 2,000 preambles, random phase, ±2,000 ppm, BER 1e-3 | at least 99.5% | 99.10% | `make sync-target` |
 | SNR at BER 1e-3, bit-exact detector against the floating-point model | within 0.2 dB | 24.12 dB against 24.21 dB | `make ber` |
-| Worst setup slack at 2,590 ps, slow corner, before placement | at least 0 | see known issues | `make synth` |
+| Eight back-to-back sectors with 64-bit gaps, errors and erasures | full rate | 8 of 8 delivered, each first beat at L, no overrun | `make test` (`full_rate_b2b`) |
+| Setup slack at 2,590 ps, ASAP7 slow corner, by the synthesis tool's layout estimate | at least 0 | +6 ps | `make synth` |
+| Setup slack at 2,590 ps, netlist timing with an ideal clock | at least 0 | -249 ps (`u_itr`), missed | `make synth` |
+| Cells and registers of the full design, macros as black boxes | none set | 258,689 cells, 33,079 registers | `make synth` |
+| One-line RTL mutants killed | 30, at most two waived | 28 killed, 2 waived | `make mutants` |
 
 ## Known issues
+
+- Timing missed by netlist timing before placement: worst slack -249 ps in
+  `u_itr` (2T detection), -157 ps in `u_det`, -116 ps in `u_regs` and -106 ps
+  in `u_eq`. Two rounds of RTL restructuring fixed the paths named at the time
+  (sync field end, CRC update, acquisition, equalizer gain), but synthesis
+  spends the freed time on area and other paths fall below zero. A synthesis
+  margin is not set up yet. Placement and routing are not run.
+- `counter_races` seed 3 fails: with a commit completing in the read start's
+  snapshot request cycle, the first sector reports 8 erasures where the model
+  predicts 10, so either the commit reached that snapshot or the loops differ.
+- Mutants M18 and M19 are waived as equivalent (an extra loop iteration that
+  writes past an array's end); neither was proved by a tool.
 
 - Sync target missed: 99.10% of 2,000 preambles at the exact bit, against
   99.5%. Every miss is a mark with more than two decision errors, from the
@@ -85,7 +101,6 @@ The tools behind each step are listed in `tools/README.rst`.
   next block passes with a wrong first nibble (design review S8).
 - The EDC check misses about 4% of the detector's error events at BER 1e-3,
   for example four errors spaced three bits apart.
-- Tests of a reset in every phase of a sector, of eight back-to-back sectors
-  at full rate with errors and erasures, and of the five corner cases in one
-  place are not written yet.
+- Erasure list contents are compared with the model only through the status
+  and the corrected data, not entry by entry at the decoder.
 - Coverage, formal proofs and layout are not run yet.
