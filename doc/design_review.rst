@@ -24,8 +24,9 @@ it yet.
      - high
      - CRC-32 of the user data in the pad field, checked on the corrected slot
        before the first beat
-     - CRC pass built and run in ``corrupt_symbol``. The 40 + 1 case needs the
-       correction engine and is not covered yet
+     - The decoder's unit testbench (40 erasures plus one error, 21 errors,
+       random beyond-capacity sectors: every one flagged). At the top level
+       ``corrupt_symbol`` and ``corner_erasures_40`` run within capacity only
    * - R2
      - Gate falling just after the last bit aborts a whole sector, or leaves
        look-ahead words undrained so the sector never completes
