@@ -108,6 +108,7 @@ package tcr_pkg;
   localparam int unsigned SNAP_W = ZONE_WORDS * ZONE_WORD_W;
   localparam int unsigned SNAP_LAT = 16;  // request to snapshot ready
   localparam int unsigned ZONE_CLEAR_CYCLES = ZONE_RAM_DEPTH;
+  localparam int unsigned APB_DONE_MAX = 350;  // first access cycle to pready, at most
 
   // ZONE SNAPSHOT FIELDS (bit offsets into the 1,024-bit snapshot)
   // word 0: timing and equalizer

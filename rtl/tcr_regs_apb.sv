@@ -85,6 +85,52 @@ module tcr_regs_apb
   localparam int unsigned CNT_OVERRUN = 5;
   localparam int unsigned CNT_ABORT = 6;
 
+  // GLOBAL REGISTER SELECTS
+  localparam int unsigned G_ID = 0;
+  localparam int unsigned G_STATUS = 1;
+  localparam int unsigned G_EVT_STICKY = 2;
+  localparam int unsigned G_ZONE_VALID = 3;
+  localparam int unsigned G_ZONE_COMMIT = 4;
+  localparam int unsigned G_SYNC_QUAL = 5;
+  localparam int unsigned G_SYNC_ACQ_LIMIT = 6;
+  localparam int unsigned G_SYNC_WINDOW = 7;
+  localparam int unsigned G_ERASE_CFG = 8;
+  localparam int unsigned G_LOOP_CFG = 9;
+  localparam int unsigned G_SYNC_POS = 10;
+  localparam int unsigned G_LOOP_FREQ = 11;
+  localparam int unsigned G_EQ_GAIN = 12;
+  localparam int unsigned G_EQ_DC = 13;
+  localparam int unsigned G_COUNT = 14;  // counter i at G_COUNT + i
+  localparam int unsigned G_EQ_TAP = G_COUNT + COUNTERS;  // tap t at G_EQ_TAP + t
+  localparam int unsigned GLOBALS = G_EQ_TAP + EQ_TAPS;
+
+  function automatic logic [APB_ADDR_W-1:0] global_address(input int unsigned index);
+    case (index)
+      G_ID:                    return ADDR_ID;
+      G_STATUS:                return ADDR_STATUS;
+      G_EVT_STICKY:            return ADDR_EVT_STICKY;
+      G_ZONE_VALID:            return ADDR_ZONE_VALID;
+      G_ZONE_COMMIT:           return ADDR_ZONE_COMMIT;
+      G_SYNC_QUAL:             return ADDR_SYNC_QUAL;
+      G_SYNC_ACQ_LIMIT:        return ADDR_SYNC_ACQ_LIMIT;
+      G_SYNC_WINDOW:           return ADDR_SYNC_WINDOW;
+      G_ERASE_CFG:             return ADDR_ERASE_CFG;
+      G_LOOP_CFG:              return ADDR_LOOP_CFG;
+      G_SYNC_POS:              return ADDR_SYNC_POS;
+      G_LOOP_FREQ:             return ADDR_LOOP_FREQ;
+      G_EQ_GAIN:               return ADDR_EQ_GAIN;
+      G_EQ_DC:                 return ADDR_EQ_DC;
+      G_COUNT + CNT_CORRECTED: return ADDR_CNT_CORRECTED;
+      G_COUNT + CNT_ERASURES:  return ADDR_CNT_ERASURES;
+      G_COUNT + CNT_FAILED:    return ADDR_CNT_FAILED;
+      G_COUNT + CNT_DELIVERED: return ADDR_CNT_DELIVERED;
+      G_COUNT + CNT_TIMEOUT:   return ADDR_CNT_TIMEOUT;
+      G_COUNT + CNT_OVERRUN:   return ADDR_CNT_OVERRUN;
+      G_COUNT + CNT_ABORT:     return ADDR_CNT_ABORT;
+      default:                 return ADDR_EQ_TAP + APB_ADDR_W'(4 * (index - G_EQ_TAP));
+    endcase
+  endfunction
+
   typedef struct packed {
     logic [1:0]                      window;
     logic                            bank_active;
@@ -95,12 +141,16 @@ module tcr_regs_apb
 
   window_addr_t                   window_addr;
   logic                           access;
+  logic         [    GLOBALS-1:0] select;
+  logic         [    GLOBALS-1:0] select_q;
+  logic                           global_hit_q;
   logic                           window_hit;
+  logic                           window_hit_q;
   logic         [     ZONE_W-1:0] window_zone;
-  logic                           global_hit;
   logic                           refused;
   logic                           slave_error;
   logic                           write_done;
+  logic         [ APB_DATA_W-1:0] global_value     [ GLOBALS];
   logic         [ APB_DATA_W-1:0] global_rdata;
   // Bits above each RW register's fields are reserved and are dropped on a write.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -123,22 +173,43 @@ module tcr_regs_apb
   logic         [ APB_DATA_W-1:0] count            [COUNTERS];
 
   // DECODE
+  // The address is decoded in every cycle and registered. APB holds paddr from the setup phase
+  // to the end of the access, so each access phase uses its own address's decode with no wait
+  // state, and the decode stays off the paths to the counters and registers.
   assign access = psel & penable;
   assign window_addr = paddr;
   assign window_hit = window_addr.window == WINDOW_ZONE && window_addr.byte_offset == '0;
 
+  always_comb begin
+    for (int unsigned index = 0; index < GLOBALS; index++) begin
+      select[index] = paddr == global_address(index);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      select_q     <= '0;
+      global_hit_q <= 1'b0;
+      window_hit_q <= 1'b0;
+    end else begin
+      select_q     <= select;
+      global_hit_q <= |select;
+      window_hit_q <= window_hit;
+    end
+  end
+
   assign window_zone = window_addr.word[ZONE_RAM_ADDR_W-1-:ZONE_W];
-  assign refused = window_hit & pwrite & (window_addr.bank_active | pending[window_zone]);
-  assign slave_error = (~global_hit & ~window_hit) | refused;
+  assign refused = window_hit_q & pwrite & (window_addr.bank_active | pending[window_zone]);
+  assign slave_error = (~global_hit_q & ~window_hit_q) | refused;
 
   // Every access waits for the post-reset clear. Global registers and refused accesses then
   // complete at once, zone words when the table has served them.
-  assign pready = rst_n & init_done & access & (global_hit | slave_error | zone_done);
+  assign pready = rst_n & init_done & access & (global_hit_q | slave_error | zone_done);
   assign pslverr = pready & slave_error;
-  assign prdata = window_hit ? zone_rdata : global_rdata;
-  assign write_done = pready & pwrite & global_hit;
+  assign prdata = window_hit_q ? zone_rdata : global_rdata;
+  assign write_done = pready & pwrite & global_hit_q;
 
-  assign zone_req = access & init_done & window_hit & ~refused;
+  assign zone_req = access & init_done & window_hit_q & ~refused;
   assign zone_write = pwrite;
   assign zone_bank_active = window_addr.bank_active;
   assign zone_addr = window_addr.word;
@@ -146,36 +217,32 @@ module tcr_regs_apb
 
   // READ MUX
   always_comb begin
-    global_hit   = 1'b1;
-    global_rdata = '0;
-    case (paddr)
-      ADDR_ID:             global_rdata = ID_VALUE;
-      ADDR_STATUS:         global_rdata = {28'b0, evt.sync_state, init_done};
-      ADDR_EVT_STICKY:     global_rdata = APB_DATA_W'(sticky_q);
-      ADDR_ZONE_VALID:     global_rdata = APB_DATA_W'(zone_valid_q);
-      ADDR_ZONE_COMMIT:    global_rdata = APB_DATA_W'(pending);
-      ADDR_SYNC_QUAL:      global_rdata = APB_DATA_W'(sync_qual_q);
-      ADDR_SYNC_ACQ_LIMIT: global_rdata = APB_DATA_W'(sync_acq_limit_q);
-      ADDR_SYNC_WINDOW:    global_rdata = APB_DATA_W'(sync_window_q);
-      ADDR_ERASE_CFG:      global_rdata = APB_DATA_W'(erase_cfg_q);
-      ADDR_LOOP_CFG:       global_rdata = APB_DATA_W'(loop_cfg_q);
-      ADDR_SYNC_POS:       global_rdata = APB_DATA_W'(sync_pos_q);
-      ADDR_LOOP_FREQ:      global_rdata = APB_DATA_W'(adapt.freq);
-      ADDR_EQ_GAIN:        global_rdata = APB_DATA_W'(adapt.gain);
-      ADDR_EQ_DC:          global_rdata = APB_DATA_W'(adapt.dc);
-      ADDR_CNT_CORRECTED:  global_rdata = count[CNT_CORRECTED];
-      ADDR_CNT_ERASURES:   global_rdata = count[CNT_ERASURES];
-      ADDR_CNT_FAILED:     global_rdata = count[CNT_FAILED];
-      ADDR_CNT_DELIVERED:  global_rdata = count[CNT_DELIVERED];
-      ADDR_CNT_TIMEOUT:    global_rdata = count[CNT_TIMEOUT];
-      ADDR_CNT_OVERRUN:    global_rdata = count[CNT_OVERRUN];
-      ADDR_CNT_ABORT:      global_rdata = count[CNT_ABORT];
-      default:             global_hit = 1'b0;
-    endcase
+    global_value                   = '{default: '0};
+    global_value[G_ID]             = ID_VALUE;
+    global_value[G_STATUS]         = APB_DATA_W'({evt.sync_state, init_done});
+    global_value[G_EVT_STICKY]     = APB_DATA_W'(sticky_q);
+    global_value[G_ZONE_VALID]     = APB_DATA_W'(zone_valid_q);
+    global_value[G_ZONE_COMMIT]    = APB_DATA_W'(pending);
+    global_value[G_SYNC_QUAL]      = APB_DATA_W'(sync_qual_q);
+    global_value[G_SYNC_ACQ_LIMIT] = APB_DATA_W'(sync_acq_limit_q);
+    global_value[G_SYNC_WINDOW]    = APB_DATA_W'(sync_window_q);
+    global_value[G_ERASE_CFG]      = APB_DATA_W'(erase_cfg_q);
+    global_value[G_LOOP_CFG]       = APB_DATA_W'(loop_cfg_q);
+    global_value[G_SYNC_POS]       = APB_DATA_W'(sync_pos_q);
+    global_value[G_LOOP_FREQ]      = APB_DATA_W'(adapt.freq);
+    global_value[G_EQ_GAIN]        = APB_DATA_W'(adapt.gain);
+    global_value[G_EQ_DC]          = APB_DATA_W'(adapt.dc);
+    for (int i = 0; i < COUNTERS; i++) begin
+      global_value[G_COUNT+i] = count[i];
+    end
     for (int t = 0; t < EQ_TAPS; t++) begin
-      if (paddr == ADDR_EQ_TAP + APB_ADDR_W'(4 * t)) begin
-        global_hit   = 1'b1;
-        global_rdata = APB_DATA_W'(adapt.tap[t]);
+      global_value[G_EQ_TAP+t] = APB_DATA_W'(adapt.tap[t]);
+    end
+
+    global_rdata = '0;
+    for (int unsigned index = 0; index < GLOBALS; index++) begin
+      if (select_q[index]) begin
+        global_rdata = global_rdata | global_value[index];
       end
     end
   end
@@ -200,15 +267,24 @@ module tcr_regs_apb
       erase_cfg_q      <= ERASE_CFG_RESET;
       loop_cfg_q       <= '0;
     end else if (write_done) begin
-      case (paddr)
-        ADDR_ZONE_VALID:     zone_valid_q <= write_merged[ZONES-1:0];
-        ADDR_SYNC_QUAL:      sync_qual_q <= write_merged[QUAL_W-1:0];
-        ADDR_SYNC_ACQ_LIMIT: sync_acq_limit_q <= write_merged[LIMIT_W-1:0];
-        ADDR_SYNC_WINDOW:    sync_window_q <= write_merged[LIMIT_W-1:0];
-        ADDR_ERASE_CFG:      erase_cfg_q <= write_merged[ERASE_W-1:0];
-        ADDR_LOOP_CFG:       loop_cfg_q <= write_merged[LOOP_W-1:0];
-        default:             ;
-      endcase
+      if (select_q[G_ZONE_VALID]) begin
+        zone_valid_q <= write_merged[ZONES-1:0];
+      end
+      if (select_q[G_SYNC_QUAL]) begin
+        sync_qual_q <= write_merged[QUAL_W-1:0];
+      end
+      if (select_q[G_SYNC_ACQ_LIMIT]) begin
+        sync_acq_limit_q <= write_merged[LIMIT_W-1:0];
+      end
+      if (select_q[G_SYNC_WINDOW]) begin
+        sync_window_q <= write_merged[LIMIT_W-1:0];
+      end
+      if (select_q[G_ERASE_CFG]) begin
+        erase_cfg_q <= write_merged[ERASE_W-1:0];
+      end
+      if (select_q[G_LOOP_CFG]) begin
+        loop_cfg_q <= write_merged[LOOP_W-1:0];
+      end
     end
   end
 
@@ -226,7 +302,7 @@ module tcr_regs_apb
 
   // COMMIT
   // W1S acts on the full write, whatever the strobes.
-  assign commit_set = (write_done && paddr == ADDR_ZONE_COMMIT) ? pwdata[ZONES-1:0] : '0;
+  assign commit_set = (write_done && select_q[G_ZONE_COMMIT]) ? pwdata[ZONES-1:0] : '0;
 
   // STICKY EVENTS
   assign event_pulse = {
@@ -236,7 +312,7 @@ module tcr_regs_apb
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sticky_q <= '0;
-    end else if (write_done && paddr == ADDR_EVT_STICKY) begin
+    end else if (write_done && select_q[G_EVT_STICKY]) begin
       sticky_q <= (sticky_q & ~pwdata[EVENTS-1:0]) | event_pulse;
     end else begin
       sticky_q <= sticky_q | event_pulse;
@@ -271,7 +347,7 @@ module tcr_regs_apb
 
   for (genvar index = 0; index < COUNTERS; index++) begin : g_counter
     // Any write clears, whatever the data and strobes.
-    assign count_clear[index] = write_done && paddr == ADDR_CNT_CORRECTED + APB_ADDR_W'(4 * index);
+    assign count_clear[index] = write_done && select_q[G_COUNT+index];
 
     tcr_regs_counter #(
         .COUNT_W (APB_DATA_W),

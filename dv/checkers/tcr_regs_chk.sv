@@ -36,6 +36,7 @@ module tcr_regs_chk
 );
 
   logic selected_valid;
+  logic waiting;  // access phase not yet completed
 
   default clocking cb @(posedge clk);
   endclocking
@@ -72,6 +73,24 @@ module tcr_regs_chk
       pwdata
   ))
   else $error("APB access changed before completion");
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      waiting <= 1'b0;
+    end else begin
+      waiting <= psel && penable && !pready;
+    end
+  end
+
+  // The register file decodes paddr in the setup phase, so an access phase without one would
+  // use the previous address.
+  a_access_after_setup :
+  assert property (disable iff (!rst_n) psel && penable && !waiting |-> $past(psel && !penable))
+  else $error("APB access phase without a setup phase");
+
+  a_access_bound :
+  assert property (disable iff (!rst_n) psel && penable && !waiting |-> ##[0:APB_DONE_MAX-1] pready)
+  else $error("APB access not completed within APB_DONE_MAX cycles");
 
   // SNAPSHOT
   // A newer request supersedes one still waiting for its snapshot.
