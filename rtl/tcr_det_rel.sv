@@ -31,6 +31,8 @@ module tcr_det_rel
   localparam int unsigned MAGNITUDE_W = ENTRY_W;  // at most 2^(ENTRY_W-1)
   localparam int unsigned FACTOR_W = MAGNITUDE_W - 1;
   localparam int unsigned SCALED_W = FACTOR_W + REL_SCALE_W;
+  localparam int unsigned SCALE_HALF = REL_SCALE_W / 2;
+  localparam int unsigned HALF_W = FACTOR_W + SCALE_HALF;  // product with half the scale
   localparam int unsigned FINE_W = SCALED_W - DET_COEF_FRAC;  // product without its fraction
   localparam int unsigned LEVELS = $clog2(LANES);
   localparam logic [REL_W-1:0] REL_MAX = '1;
@@ -153,11 +155,76 @@ module tcr_det_rel
     end
   end
 
-  // SCALED MARGINS
+  // PARTIAL PRODUCTS
+  // The magnitude is multiplied by each half of the scale here and the halves are added in the
+  // next stage, because the whole product with the shift and saturation missed the clock.
   // A magnitude with its top bit set is exactly 2^(ENTRY_W-1), the largest the fields allow.
   // It takes a shift instead of the multiplier, so the multiplier stays FACTOR_W bits wide.
+  logic [LANES-1:0][BOUNDARIES-1:0]             bounding;
+  logic [LANES-1:0][BOUNDARIES-1:0][HALF_W-1:0] low_part;
+  logic [LANES-1:0][BOUNDARIES-1:0][HALF_W-1:0] high_part;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int b = 0; b < BOUNDARIES; b++) begin
+        bounding[lane][b] = dtab[r2_case[lane]][r2_above[lane]]
+            != dtab[r2_case[lane]][r2_above[lane]^BOUNDARIES'(1<<b)];
+
+        if (r2_magnitude[lane][b][FACTOR_W]) begin
+          low_part[lane][b]  = '0;
+          high_part[lane][b] = HALF_W'(rel_scale[lane][b]) << (FACTOR_W - SCALE_HALF);
+        end else begin
+          low_part[lane][b] = HALF_W'(r2_magnitude[lane][b][FACTOR_W-1:0]) *
+              HALF_W'(rel_scale[lane][b][SCALE_HALF-1:0]);
+          high_part[lane][b] = HALF_W'(r2_magnitude[lane][b][FACTOR_W-1:0]) *
+              HALF_W'(rel_scale[lane][b][REL_SCALE_W-1:SCALE_HALF]);
+        end
+      end
+    end
+  end
+
+  logic                                         rp_valid;
+  logic                                         rp_ready;
+  logic                                         rp_read_start;
+  logic                                         rp_sector_start;
+  logic                                         rp_read_end;
+  logic [LANES-1:0]                             rp_gate;
+  logic [LANES-1:0][    TENT_W-1:0]             rp_tent;
+  logic [LANES-1:0]                             rp_nrz;
+  logic [LANES-1:0][BOUNDARIES-1:0]             rp_bounding;
+  logic [LANES-1:0][BOUNDARIES-1:0][HALF_W-1:0] rp_low;
+  logic [LANES-1:0][BOUNDARIES-1:0][HALF_W-1:0] rp_high;
+  logic [LANES-1:0]                             rp_limited;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rp_valid        <= 1'b0;
+      rp_ready        <= 1'b0;
+      rp_read_start   <= 1'b0;
+      rp_sector_start <= 1'b0;
+      rp_read_end     <= 1'b0;
+      rp_gate         <= '0;
+    end else begin
+      rp_valid        <= r2_valid;
+      rp_ready        <= r2_ready;
+      rp_read_start   <= r2_read_start;
+      rp_sector_start <= r2_sector_start;
+      rp_read_end     <= r2_read_end;
+      rp_gate         <= r2_gate;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    rp_tent     <= r2_tent;
+    rp_nrz      <= r2_nrz;
+    rp_bounding <= bounding;
+    rp_low      <= low_part;
+    rp_high     <= high_part;
+    rp_limited  <= r2_limited;
+  end
+
+  // SCALED MARGINS
   logic [  FINE_W-1:0]                            overflow_mask;
-  logic [   LANES-1:0][BOUNDARIES-1:0]            bounding;
   logic [SCALED_W-1:0]                            product       [LANES][BOUNDARIES];
   logic [  FINE_W-1:0]                            whole         [LANES][BOUNDARIES];
   logic [  FINE_W-1:0]                            scaled        [LANES][BOUNDARIES];
@@ -170,16 +237,8 @@ module tcr_det_rel
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int b = 0; b < BOUNDARIES; b++) begin
-        bounding[lane][b] = dtab[r2_case[lane]][r2_above[lane]]
-            != dtab[r2_case[lane]][r2_above[lane]^BOUNDARIES'(1<<b)];
-
-        if (r2_magnitude[lane][b][FACTOR_W]) begin
-          product[lane][b] = {rel_scale[lane][b], FACTOR_W'(0)};
-        end else begin
-          product[lane][b] = SCALED_W'(r2_magnitude[lane][b][FACTOR_W-1:0]) *
-              SCALED_W'(rel_scale[lane][b]);
-        end
-        whole[lane][b]  = FINE_W'(product[lane][b] >> DET_COEF_FRAC);
+        product[lane][b] = SCALED_W'(rp_low[lane][b]) + (SCALED_W'(rp_high[lane][b]) << SCALE_HALF);
+        whole[lane][b] = FINE_W'(product[lane][b] >> DET_COEF_FRAC);
         scaled[lane][b] = whole[lane][b] >> rel_shift;
         if ((whole[lane][b] & overflow_mask) != '0) begin
           measure[lane][b] = REL_MAX;
@@ -211,21 +270,21 @@ module tcr_det_rel
       r3_read_end     <= 1'b0;
       r3_gate         <= '0;
     end else begin
-      r3_valid        <= r2_valid;
-      r3_ready        <= r2_ready;
-      r3_read_start   <= r2_read_start;
-      r3_sector_start <= r2_sector_start;
-      r3_read_end     <= r2_read_end;
-      r3_gate         <= r2_gate;
+      r3_valid        <= rp_valid;
+      r3_ready        <= rp_ready;
+      r3_read_start   <= rp_read_start;
+      r3_sector_start <= rp_sector_start;
+      r3_read_end     <= rp_read_end;
+      r3_gate         <= rp_gate;
     end
   end
 
   always_ff @(posedge clk) begin
-    r3_tent     <= r2_tent;
-    r3_nrz      <= r2_nrz;
-    r3_bounding <= bounding;
+    r3_tent     <= rp_tent;
+    r3_nrz      <= rp_nrz;
+    r3_bounding <= rp_bounding;
     r3_measure  <= measure;
-    r3_limited  <= r2_limited;
+    r3_limited  <= rp_limited;
   end
 
   // SMALLEST BOUNDING MARGIN

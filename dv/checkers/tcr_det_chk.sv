@@ -37,15 +37,17 @@ module tcr_det_chk
     input logic [LANES-1:0]                 r2_nrz,
     input logic [LANES-1:0]                 r2_case,
     input logic [LANES-1:0][BOUNDARIES-1:0] r2_above,
+    input logic                             rp_valid,
+    input logic                             rp_ready,
     input logic                             r3_valid,
     input logic                             r3_ready,
     input logic [LANES-1:0]                 r3_limited,
     input logic [LANES-1:0][     REL_W-1:0] rel_unlimited
 );
 
-  localparam int unsigned END_LATENCY = 7;  // clocks from the read_end word in to out
+  localparam int unsigned END_LATENCY = 8;  // clocks from the read_end word in to out
   localparam int unsigned EXPAND_CYCLES = 11;  // three weight clocks and eight table clocks
-  localparam int unsigned DEPTH = 16;  // words in flight, at most seven
+  localparam int unsigned DEPTH = 16;  // words in flight, at most eight
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned SIDE_W = LANES * TENT_W + LANES + 3;
   localparam int unsigned COUNT_W = 32;
@@ -224,12 +226,13 @@ module tcr_det_chk
   assert property (@(posedge clk) disable iff (!rst_n) r1_valid && r1_ready |-> !table_busy)
   else $error("ready word takes its margins while the table expands");
 
-  // The reliability stages read the table fields three clocks after the mux chain, so this
-  // needs the next read's first word at least seven clocks after the last word of a read.
+  // The reliability stages read the table fields four clocks after the mux chain, so this
+  // needs the next read's first word at least eight clocks after the last word of a read.
   a_expand_no_ready_word :
   assert property (@(posedge clk) disable iff (!rst_n) expand_start |->
       !(pend_valid && pend_ready) && !(s1_valid && s1_ready) && !(s2_valid && s2_ready)
-      && !(r1_valid && r1_ready) && !(r2_valid && r2_ready) && !(r3_valid && r3_ready))
+      && !(r1_valid && r1_ready) && !(r2_valid && r2_ready) && !(rp_valid && rp_ready)
+      && !(r3_valid && r3_ready))
   else $error("table expansion started under a ready word");
 
   // A new start restarts the expansion and is checked on its own.
@@ -315,6 +318,8 @@ bind tcr_det tcr_det_chk u_det_chk (
     .r2_nrz          (u_rel.r2_nrz),
     .r2_case         (u_rel.r2_case),
     .r2_above        (u_rel.r2_above),
+    .rp_valid        (u_rel.rp_valid),
+    .rp_ready        (u_rel.rp_ready),
     .r3_valid        (u_rel.r3_valid),
     .r3_ready        (u_rel.r3_ready),
     .r3_limited      (u_rel.r3_limited),
