@@ -918,7 +918,7 @@ Data symbols are corrected in the slot, pad bits in the pad field, and check
 symbols only count. ``sts_corrected`` is the number of roots with a nonzero
 error value over the interleaves that did not fail, check symbols included.
 ``sts_erasures`` is the total length of the four erasure lists, whether the
-sector fails or not. The engine's work ends a fixed 880 cycles after the
+sector fails or not. The engine's work ends a fixed 920 cycles after the
 handoff at the latest, and the CRC pass follows, so the first beat at L never
 waits for it. ``sts_fail`` is
 set if any interleave fails or the CRC does not match.

@@ -23,11 +23,11 @@ module tcr_rsdec
 
   localparam int unsigned SLOT_IDX_W = $clog2(SLOTS);
   localparam int unsigned INTERLEAVE_W = $clog2(INTERLEAVES);
-  // Handoff to the correction result. The solver takes 82 cycles to its
+  // Handoff to the correction result. The solver takes 122 cycles to its
   // first handoff, a Chien pass with the longest Forney drain 152, and four
   // write-backs of 40 straddling corrections 160 each, so the engine is idle
-  // 875 cycles after the handoff.
-  localparam int unsigned CORR_CYCLES = 880;
+  // 915 cycles after the handoff.
+  localparam int unsigned CORR_CYCLES = 920;
 
   // SLOT CONTROL
   logic                                                  st_valid;

@@ -2,7 +2,7 @@
 module tcr_rsdec_corr
   import tcr_pkg::*;
 #(
-    parameter int unsigned CORR_CYCLES = 880
+    parameter int unsigned CORR_CYCLES = 920
 ) (
     input  logic                                                  clk,
     input  logic                                                  rst_n,

@@ -62,12 +62,15 @@ module tcr_rsdec_kes
   // CONTROL
   kes_state_e                            state;
   logic       [   STEP_W-1:0]            step;
+  logic                                  update;  // second cycle of a locator step
+  logic                                  step_end;
   logic                                  step_last;
   logic                                  erasing;
   logic       [    LEN_W-1:0]            length;
   logic       [    SYM_W-1:0]            gamma;
   logic       [    SYM_W-1:0]            locator;
   logic       [    SYM_W-1:0]            discrepancy;
+  logic       [    SYM_W-1:0]            delta;  // discrepancy of the step, registered
   logic                                  grow;
   logic       [RS_PARITY-1:0][SYM_W-1:0] queue;  // syndromes, rotated once per step
   logic       [RS_PARITY-2:0][SYM_W-1:0] history;  // S_(r-1) down to S_(r-39)
@@ -75,28 +78,36 @@ module tcr_rsdec_kes
   logic       [RS_PARITY-1:0][SYM_W-1:0] prior;  // B(x)
   logic       [  RS_PARITY:0][SYM_W-1:0] lambda_next;
 
+  // A locator step takes two cycles: the discrepancy is registered in the first and the locator
+  // updated in the second. The evaluator pass needs no update and takes one cycle a step.
   assign step_last = step == STEP_W'(RS_PARITY - 1);
+  assign step_end = state == KES_OMEGA || (state == KES_SOLVE && update);
   assign erasing = {1'b0, step} < LEN_W'(erase_count);
   assign busy = state != KES_IDLE;
   assign ready = state == KES_HOLD;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state <= KES_IDLE;
-      step  <= '0;
+      state  <= KES_IDLE;
+      step   <= '0;
+      update <= 1'b0;
     end else begin
       case (state)
         KES_IDLE: begin
+          update <= 1'b0;
           if (start) begin
             state <= KES_SOLVE;
             step  <= '0;
           end
         end
         KES_SOLVE, KES_OMEGA: begin
-          step <= step + STEP_W'(1);
-          if (step_last) begin
-            step  <= '0;
-            state <= state == KES_SOLVE ? KES_OMEGA : KES_HOLD;
+          update <= state == KES_SOLVE && !update;
+          if (step_end) begin
+            step <= step + STEP_W'(1);
+            if (step_last) begin
+              step  <= '0;
+              state <= state == KES_SOLVE ? KES_OMEGA : KES_HOLD;
+            end
           end
         end
         default: begin
@@ -121,36 +132,37 @@ module tcr_rsdec_kes
   end
 
   always_ff @(posedge clk) begin
+    delta <= discrepancy;
+  end
+
+  always_ff @(posedge clk) begin
     if (state == KES_IDLE) begin
       queue   <= syn;
       history <= '0;
-    end else if (state == KES_SOLVE && step_last) begin
+    end else if (state == KES_SOLVE && update && step_last) begin
       queue   <= {queue[0], queue[RS_PARITY-1:1]};
       history <= '0;
-    end else if (state != KES_HOLD) begin
+    end else if (step_end) begin
       queue   <= {queue[0], queue[RS_PARITY-1:1]};
       history <= {history[RS_PARITY-3:0], queue[0]};
     end
   end
 
   // ERASURE LOCATORS
-  // The locator of erasure k is registered in the cycle before step k.
-  logic [  STEP_W-1:0] fetch;
+  // The locator of erasure k is registered in the first cycle of step k.
   logic [RS_POS_W-1:0] fetched;
-
-  assign fetch = state == KES_IDLE ? '0 : step + STEP_W'(1);
 
   always_comb begin
     fetched = erase_pos[0];
     for (int k = 1; k < ERASE_MAX; k++) begin
-      if (fetch == STEP_W'(k)) begin
+      if (step == STEP_W'(k)) begin
         fetched = erase_pos[k];
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (state == KES_IDLE || (state == KES_SOLVE && !step_last)) begin
+    if (state == KES_SOLVE && !update) begin
       locator <= locator_of(fetched);
     end
   end
@@ -161,12 +173,11 @@ module tcr_rsdec_kes
   logic [LEN_W-1:0] round;
 
   assign round = LEN_W'(step) + LEN_W'(1);
-  assign grow = (discrepancy != '0)
-      && ({length, 1'b0} <= (LEN_W + 1)'(step) + (LEN_W + 1)'(erase_count));
+  assign grow = (delta != '0) && ({length, 1'b0} <= (LEN_W + 1)'(step) + (LEN_W + 1)'(erase_count));
 
   always_comb begin
     logic [SYM_W-1:0] coef;
-    coef = erasing ? locator : discrepancy;
+    coef = erasing ? locator : delta;
     for (int i = 0; i <= RS_PARITY; i++) begin
       lambda_next[i] = erasing ? lambda[i] : gf_mul(gamma, lambda[i]);
       if (i > 0) begin
@@ -183,14 +194,14 @@ module tcr_rsdec_kes
       prior[0]  <= SYM_W'(1);
       gamma     <= SYM_W'(1);
       length    <= '0;
-    end else if (state == KES_SOLVE) begin
+    end else if (state == KES_SOLVE && update) begin
       lambda <= lambda_next;
       if (erasing) begin
         prior  <= lambda_next[RS_PARITY-1:0];
         length <= round;
       end else if (grow) begin
         prior  <= lambda[RS_PARITY-1:0];
-        gamma  <= discrepancy;
+        gamma  <= delta;
         length <= round - length + LEN_W'(erase_count);
       end else begin
         prior <= {prior[RS_PARITY-2:0], SYM_W'(0)};

@@ -3,7 +3,7 @@ module tcr_rsdec_chk
   import tcr_pkg::*;
 #(
     parameter int unsigned SLOT_IDX_W = $clog2(SLOTS),
-    parameter int unsigned CORR_CYCLES = 880,
+    parameter int unsigned CORR_CYCLES = 920,
     parameter int unsigned COUNT_W = $clog2(RS_PARITY + 1)
 ) (
     input logic                                                  clk,
@@ -205,9 +205,9 @@ module tcr_rsdec_chk
   end
 
   // CORRECTION ENGINE
-  // Solver: one load, 40 locator steps and 40 evaluator steps. Chien: 108
-  // groups of eight positions. The engine hands over at a fixed cycle.
-  localparam int unsigned KES_CYCLES = 1 + 2 * RS_PARITY;
+  // Solver: one load, 40 locator steps of two cycles and 40 evaluator steps.
+  // Chien: 108 groups of eight positions. The engine hands over at a fixed cycle.
+  localparam int unsigned KES_CYCLES = 1 + 3 * RS_PARITY;
   localparam int unsigned CHIEN_GROUPS = (RS_N + 7) / 8;
 
   int unsigned passes;
