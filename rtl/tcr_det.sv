@@ -76,24 +76,24 @@ module tcr_det
   end
 
   // THRESHOLD TABLE
-  logic [    FILTERS-1:0][FILTER_TAPS-1:0][ DET_COEF_W-1:0] coef;
-  logic [            1:0][     DTAB_W-1:0]                  dtab;
-  logic [      LANES-1:0][ BOUNDARIES-1:0][REL_SCALE_W-1:0] rel_scale;
-  logic [REL_SHIFT_W-1:0]                                   rel_shift;
-  logic [       HYPS-1:0][ BOUNDARIES-1:0][    ENTRY_W-1:0] threshold;
+  logic [      LANES-1:0][   FILTERS-1:0][FILTER_TAPS-1:0][DET_COEF_W-1:0] coef;
+  logic [            1:0][    DTAB_W-1:0]                                  dtab;
+  logic [      LANES-1:0][BOUNDARIES-1:0][REL_SCALE_W-1:0]                 rel_scale;
+  logic [REL_SHIFT_W-1:0]                                                  rel_shift;
+  logic [       HYPS-1:0][BOUNDARIES-1:0][    ENTRY_W-1:0]                 threshold;
 
   tcr_det_table #(
       .ENTRY_W(ENTRY_W)
   ) u_table (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .start    (expand_start),
-      .snapshot (snap.data),
-      .coef     (coef),
-      .dtab     (dtab),
-      .rel_scale(rel_scale),
-      .rel_shift(rel_shift),
-      .threshold(threshold)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (expand_start),
+      .snapshot   (snap.data),
+      .filter_coef(coef),
+      .dtab       (dtab),
+      .rel_scale  (rel_scale),
+      .rel_shift  (rel_shift),
+      .threshold  (threshold)
   );
 
   // LOOK-AHEAD
@@ -165,7 +165,7 @@ module tcr_det
         filter_sum[lane][m] = '0;
         for (int j = 0; j < FILTER_TAPS; j++) begin
           filter_sum[lane][m] = filter_sum[lane][m] +
-              FILT_W'(filter_product($signed(coef[m][j]), window[lane+j]));
+              FILT_W'(filter_product($signed(coef[lane][m][j]), window[lane+j]));
         end
       end
     end

@@ -36,9 +36,23 @@ module tcr_det_rel
   localparam int unsigned FINE_W = SCALED_W - DET_COEF_FRAC;  // product without its fraction
   localparam int unsigned LEVELS = $clog2(LANES);
   localparam logic [REL_W-1:0] REL_MAX = '1;
+  localparam int unsigned THERMO_W = (1 << REL_W) - 1;
 
-  function automatic logic [REL_W-1:0] lesser(input logic [REL_W-1:0] a, input logic [REL_W-1:0] b);
-    return a < b ? a : b;
+  typedef logic [THERMO_W-1:0] thermo_t;  // bit j set for a reliability above j
+
+  function automatic thermo_t to_thermo(input logic [REL_W-1:0] value);
+    for (int j = 0; j < THERMO_W; j++) begin
+      to_thermo[j] = value > REL_W'(j);
+    end
+  endfunction
+
+  function automatic logic [REL_W-1:0] from_thermo(input thermo_t code);
+    from_thermo = code[THERMO_W-1] ? REL_MAX : '0;
+    for (int v = 1; v < THERMO_W; v++) begin
+      if (code[v-1] && !code[v]) begin
+        from_thermo = from_thermo | REL_W'(v);
+      end
+    end
   endfunction
 
   // HYPOTHESIS
@@ -288,56 +302,56 @@ module tcr_det_rel
   end
 
   // SMALLEST BOUNDING MARGIN
-  logic [LANES-1:0][BOUNDARIES-1:0][REL_W-1:0] masked;
-  logic [LANES-1:0][     REL_W-1:0]            unlimited;
+  // Reliabilities are taken as thermometer codes here, so every minimum below, the loop through
+  // the previous word's last lane included, is a bitwise AND rather than a compare and a mux.
+  thermo_t [LANES-1:0][BOUNDARIES-1:0] masked;
+  thermo_t [LANES-1:0]                 unlimited_thermo;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
+      unlimited_thermo[lane] = '1;
       for (int b = 0; b < BOUNDARIES; b++) begin
-        masked[lane][b] = r3_bounding[lane][b] ? r3_measure[lane][b] : REL_MAX;
+        masked[lane][b] = r3_bounding[lane][b] ? to_thermo(r3_measure[lane][b]) : '1;
+        unlimited_thermo[lane] = unlimited_thermo[lane] & masked[lane][b];
       end
-      unlimited[lane] = lesser(
-        lesser(
-          lesser(masked[lane][0], masked[lane][1]), lesser(masked[lane][2], masked[lane][3])
-        ),
-        masked[lane][4]
-      );
     end
   end
 
   // ERROR-PROPAGATION LIMIT
-  // A segmented prefix minimum: run_min is the smallest unlimited value back to the nearest lane
+  // A segmented prefix minimum: run_thermo is the smallest unlimited value back to the nearest lane
   // that is not limited, and run_open says the run reaches past lane 0 into the previous word.
-  // Only the last lane's result loops back, through one compare.
-  logic [REL_W-1:0]            run_min  [LEVELS+1][LANES];
-  logic                        run_open [LEVELS+1][LANES];
-  logic [REL_W-1:0]            last_rel;
-  logic [LANES-1:0][REL_W-1:0] rel;
+  // Only the last lane's result loops back, through one AND.
+  thermo_t                        run_thermo  [LEVELS+1][LANES];
+  logic                           run_open    [LEVELS+1][LANES];
+  thermo_t                        last_thermo;
+  thermo_t [LANES-1:0]            rel_thermo;
+  logic    [LANES-1:0][REL_W-1:0] rel;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      run_min[0][lane]  = unlimited[lane];
-      run_open[0][lane] = r3_limited[lane];
+      run_thermo[0][lane] = unlimited_thermo[lane];
+      run_open[0][lane]   = r3_limited[lane];
     end
 
     for (int level = 0; level < LEVELS; level++) begin
       for (int lane = 0; lane < LANES; lane++) begin
         if (lane >= (1 << level) && run_open[level][lane]) begin
-          run_min[level+1][lane]  = lesser(run_min[level][lane], run_min[level][lane-(1<<level)]);
-          run_open[level+1][lane] = run_open[level][lane-(1<<level)];
+          run_thermo[level+1][lane] = run_thermo[level][lane] & run_thermo[level][lane-(1<<level)];
+          run_open[level+1][lane]   = run_open[level][lane-(1<<level)];
         end else begin
-          run_min[level+1][lane]  = run_min[level][lane];
-          run_open[level+1][lane] = run_open[level][lane];
+          run_thermo[level+1][lane] = run_thermo[level][lane];
+          run_open[level+1][lane]   = run_open[level][lane];
         end
       end
     end
 
     for (int lane = 0; lane < LANES; lane++) begin
       if (run_open[LEVELS][lane]) begin
-        rel[lane] = lesser(run_min[LEVELS][lane], last_rel);
+        rel_thermo[lane] = run_thermo[LEVELS][lane] & last_thermo;
       end else begin
-        rel[lane] = run_min[LEVELS][lane];
+        rel_thermo[lane] = run_thermo[LEVELS][lane];
       end
+      rel[lane] = from_thermo(rel_thermo[lane]);
     end
   end
 
@@ -345,7 +359,7 @@ module tcr_det_rel
   // Words that are not ready carry reliability 0, which also limits the next word's lane 0.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_rel         <= '0;
+      last_thermo      <= '0;
       out.valid        <= 1'b0;
       out.ready        <= 1'b0;
       out.read_start   <= 1'b0;
@@ -354,7 +368,7 @@ module tcr_det_rel
       out.gate         <= '0;
     end else begin
       if (r3_valid) begin
-        last_rel <= r3_ready ? rel[LANES-1] : '0;
+        last_thermo <= r3_ready ? rel_thermo[LANES-1] : '0;
       end
       out.valid        <= r3_valid;
       out.ready        <= r3_ready;

@@ -8,7 +8,7 @@ module tcr_det_table
     input logic rst_n,
     input logic start,  // latch the snapshot and expand
     input logic [SNAP_W-1:0] snapshot,
-    output logic [FILTERS-1:0][FILTER_TAPS-1:0][DET_COEF_W-1:0] coef,
+    output logic [LANES-1:0][FILTERS-1:0][FILTER_TAPS-1:0][DET_COEF_W-1:0] filter_coef,  // per lane
     output logic [1:0][DTAB_W-1:0] dtab,
     output logic [LANES-1:0][BOUNDARIES-1:0][REL_SCALE_W-1:0] rel_scale,  // a copy for each lane
     output logic [REL_SHIFT_W-1:0] rel_shift,
@@ -49,7 +49,7 @@ module tcr_det_table
       state <= EXPAND_ISI;
       step  <= '0;
     end else if (busy) begin
-      if (state == EXPAND_ISI && step == STEP_W'(FILTERS - 1)) begin
+      if (state == EXPAND_ISI && step == STEP_W'(FILTERS)) begin
         state <= EXPAND_TABLE;
         step  <= '0;
       end else if (state == EXPAND_TABLE && step == STEP_W'(TABLE_STEPS - 1)) begin
@@ -63,8 +63,9 @@ module tcr_det_table
 
   // SECTOR FIELDS
   // Every field is taken on the start word, so the snapshot may change after it.
-  logic signed [   RESP_W-1:0] resp        [RESP_TAPS];
-  logic signed [DET_THR_W-1:0] boundary_thr[    CASES] [BOUNDARIES];
+  logic [FILTERS-1:0][FILTER_TAPS-1:0][DET_COEF_W-1:0] coef;
+  logic signed [RESP_W-1:0] resp[RESP_TAPS];
+  logic signed [DET_THR_W-1:0] boundary_thr[CASES][BOUNDARIES];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -78,22 +79,26 @@ module tcr_det_table
     end
   end
 
-  // Each lane's reliability multipliers read a copy of their own, because one
-  // scale register for all eight lanes is a fan-out on the multiply path. The
-  // keep attribute stops synthesis from joining the copies again.
+  // Each lane's boundary filters and reliability multipliers read copies of their own, because
+  // one register for all eight lanes is a fan-out on the multiply paths. The keep attribute stops
+  // synthesis from joining the copies again.
   (* keep *) logic [LANES-1:0][BOUNDARIES-1:0][REL_SCALE_W-1:0] scale_copy;
+  (* keep *) logic [LANES-1:0][FILTERS-1:0][FILTER_TAPS-1:0][DET_COEF_W-1:0] coef_copy;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       scale_copy <= '0;
+      coef_copy  <= '0;
     end else if (start) begin
       for (int lane = 0; lane < LANES; lane++) begin
         scale_copy[lane] <= snapshot[F_REL_SCALE+:BOUNDARIES*REL_SCALE_W];
+        coef_copy[lane]  <= snapshot[F_DET_Q+:FILTERS*FILTER_TAPS*DET_COEF_W];
       end
     end
   end
 
-  assign rel_scale = scale_copy;
+  assign rel_scale   = scale_copy;
+  assign filter_coef = coef_copy;
 
   always_ff @(posedge clk) begin
     if (start) begin
@@ -110,10 +115,12 @@ module tcr_det_table
 
   // ISI WEIGHTS
   // isi_weight[m][i-1] is what decision a(k-i) adds to filter m, sum over j of q[m][j] * g[i+j].
-  // One filter a clock through nine shared multipliers.
+  // One filter a clock through nine shared multipliers. The products are registered and summed
+  // in the next clock, so filter m is written in step m + 1.
   logic        [FILTER_TAPS-1:0][DET_COEF_W-1:0] step_coef;
+  logic signed [  PRODUCT_W-1:0]                 product_q  [   SPAN] [FILTER_TAPS];
   logic signed [     FILT_W-1:0]                 weight_next[   SPAN];
-  logic signed [     FILT_W-1:0]                 isi_weight [FILTERS] [SPAN];
+  logic signed [     FILT_W-1:0]                 isi_weight [FILTERS] [       SPAN];
 
   always_comb begin
     step_coef = coef[0];
@@ -124,13 +131,26 @@ module tcr_det_table
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (state == EXPAND_ISI) begin
+      for (int i = 1; i <= SPAN; i++) begin
+        for (int j = 0; j < FILTER_TAPS; j++) begin
+          if (i + j < RESP_TAPS) begin
+            product_q[i-1][j] <= coef_product($signed(step_coef[j]), resp[i+j]);
+          end else begin
+            product_q[i-1][j] <= '0;
+          end
+        end
+      end
+    end
+  end
+
   always_comb begin
     for (int i = 1; i <= SPAN; i++) begin
       weight_next[i-1] = '0;
       for (int j = 0; j < FILTER_TAPS; j++) begin
         if (i + j < RESP_TAPS) begin
-          weight_next[i-1] = weight_next[i-1] +
-              FILT_W'(coef_product($signed(step_coef[j]), resp[i+j]));
+          weight_next[i-1] = weight_next[i-1] + FILT_W'(product_q[i-1][j]);
         end
       end
     end
@@ -139,7 +159,7 @@ module tcr_det_table
   always_ff @(posedge clk) begin
     if (state == EXPAND_ISI) begin
       for (int m = 0; m < FILTERS; m++) begin
-        if (step == STEP_W'(m)) begin
+        if (step == STEP_W'(m + 1)) begin
           isi_weight[m] <= weight_next;
         end
       end

@@ -42,11 +42,11 @@ module tcr_det_chk
     input logic                             r3_valid,
     input logic                             r3_ready,
     input logic [LANES-1:0]                 r3_limited,
-    input logic [LANES-1:0][     REL_W-1:0] rel_unlimited
+    input logic [LANES-1:0][(1<<REL_W)-2:0] unlimited_thermo   // bit j set above j
 );
 
   localparam int unsigned END_LATENCY = 8;  // clocks from the read_end word in to out
-  localparam int unsigned EXPAND_CYCLES = 11;  // three weight clocks and eight table clocks
+  localparam int unsigned EXPAND_CYCLES = 12;  // four weight clocks and eight table clocks
   localparam int unsigned DEPTH = 16;  // words in flight, at most eight
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned SIDE_W = LANES * TENT_W + LANES + 3;
@@ -140,8 +140,10 @@ module tcr_det_chk
   logic                        hypothesis_match;
 
   always_ff @(posedge clk) begin
-    unlimited_q <= rel_unlimited;
-    limited_q   <= r3_limited;
+    for (int lane = 0; lane < LANES; lane++) begin
+      unlimited_q[lane] <= REL_W'($countones(unlimited_thermo[lane]));
+    end
+    limited_q <= r3_limited;
   end
 
   always_ff @(posedge clk) begin
@@ -323,5 +325,5 @@ bind tcr_det tcr_det_chk u_det_chk (
     .r3_valid        (u_rel.r3_valid),
     .r3_ready        (u_rel.r3_ready),
     .r3_limited      (u_rel.r3_limited),
-    .rel_unlimited   (u_rel.unlimited)
+    .unlimited_thermo(u_rel.unlimited_thermo)
 );
