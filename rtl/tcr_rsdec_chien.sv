@@ -160,14 +160,21 @@ module tcr_rsdec_chien
   logic [COUNT_W-1:0]               fill;
   logic [COUNT_W-1:0]               drain;
   logic [   WAYS-1:0][   COUNT_W:0] slot;
-  logic [  COUNT_W:0]               fill_next;
+  logic [COUNT_W-1:0]               fill_next;
 
+  // Each way's slot adds the roots of the ways ahead of it to the fill as one sum, rather than
+  // through a chain of increments.
   always_comb begin
-    fill_next = {1'b0, fill};
-    for (int k = 0; k < WAYS; k++) begin
-      slot[k] = fill_next;
-      if (way_valid && way_root[k]) begin
-        fill_next = fill_next + (COUNT_W + 1)'(1);
+    for (int k = 0; k <= WAYS; k++) begin
+      logic [COUNT_W:0] earlier;
+      earlier = '0;
+      for (int i = 0; i < k; i++) begin
+        earlier = earlier + (COUNT_W + 1)'(way_valid && way_root[i]);
+      end
+      if (k < WAYS) begin
+        slot[k] = {1'b0, fill} + earlier;
+      end else begin
+        fill_next = COUNT_W'({1'b0, fill} + earlier);
       end
     end
   end
@@ -180,7 +187,7 @@ module tcr_rsdec_chien
       fill <= '0;
       flat <= 1'b0;
     end else if (way_valid) begin
-      fill <= COUNT_W'(fill_next);
+      fill <= fill_next;
       for (int k = 0; k < WAYS; k++) begin
         if (way_root[k] && way_odd[k] == '0) begin
           flat <= 1'b1;
