@@ -416,7 +416,9 @@ module tcr_sync
         end else begin
           mask        = from_lane(lane + 1'b1);
           field_first = 1'b1;
-          if ((mask & ~p2_gate) != '0) begin
+          // Gate flags never rise within a read, so a cleared flag after the mark shows in the
+          // last lane. Testing that lane keeps the mark's lane off the path to the abort.
+          if (!p2_gate[LANES-1]) begin
             field_abort = 1'b1;
             cur         = SYNC_WAIT_GATE_LOW;
           end
