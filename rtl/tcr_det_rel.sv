@@ -56,18 +56,34 @@ module tcr_det_rel
   endfunction
 
   // HYPOTHESIS
-  // Each lane's hypothesis is rebuilt from the registered decisions, as the mux chain formed it.
-  logic                                      r1_valid;
-  logic                                      r1_ready;
-  logic                                      r1_read_start;
-  logic                                      r1_sector_start;
-  logic                                      r1_read_end;
-  logic [LANES-1:0]                          r1_gate;
-  logic [LANES-1:0][ TENT_W-1:0]             r1_tent;
-  logic [LANES-1:0]                          r1_nrz;
-  logic [ SPAN-1:0]                          r1_prior;
-  logic [LANES-1:0][FILTERS-1:0][FILT_W-1:0] r1_filter;
-  logic [LANES-1:0][ HYPS/2-1:0]             r1_sensitive;
+  // Each lane's hypothesis is rebuilt from the decisions, as the mux chain formed it, and
+  // registered once for every boundary. The copies split the fan-out of the threshold selects,
+  // and the keep attribute stops synthesis from joining them again.
+  logic [LANES-1:0][SPAN-1:0] word_hypothesis;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int i = 1; i <= SPAN; i++) begin
+        if (lane >= i) begin
+          word_hypothesis[lane][i-1] = word_ready && decision[lane-i];
+        end else begin
+          word_hypothesis[lane][i-1] = prior[SPAN+lane-i];
+        end
+      end
+    end
+  end
+
+  logic                                         r1_valid;
+  logic                                         r1_ready;
+  logic                                         r1_read_start;
+  logic                                         r1_sector_start;
+  logic                                         r1_read_end;
+  logic [LANES-1:0]                             r1_gate;
+  logic [LANES-1:0][    TENT_W-1:0]             r1_tent;
+  logic [LANES-1:0]                             r1_nrz;
+  (* keep *)logic [LANES-1:0][BOUNDARIES-1:0][  SPAN-1:0] r1_hypothesis;
+  logic [LANES-1:0][   FILTERS-1:0][FILT_W-1:0] r1_filter;
+  logic [LANES-1:0][    HYPS/2-1:0]             r1_sensitive;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -88,9 +104,13 @@ module tcr_det_rel
   end
 
   always_ff @(posedge clk) begin
-    r1_tent      <= word_tent;
-    r1_nrz       <= word_ready ? decision : '0;
-    r1_prior     <= prior;
+    r1_tent <= word_tent;
+    r1_nrz  <= word_ready ? decision : '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int b = 0; b < BOUNDARIES; b++) begin
+        r1_hypothesis[lane][b] <= word_hypothesis[lane];
+      end
+    end
     r1_filter    <= filter;
     r1_sensitive <= sensitive;
   end
@@ -105,18 +125,12 @@ module tcr_det_rel
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      for (int i = 1; i <= SPAN; i++) begin
-        if (lane >= i) begin
-          hypothesis[lane][i-1] = r1_nrz[lane-i];
-        end else begin
-          hypothesis[lane][i-1] = r1_prior[SPAN+lane-i];
-        end
-      end
+      hypothesis[lane] = r1_hypothesis[lane][0];
 
       for (int b = 0; b < BOUNDARIES; b++) begin
         excess[lane][b] = MARGIN_W'($signed(r1_filter[lane][boundary_filter(b)])) -
-            MARGIN_W'($signed(threshold[hypothesis[lane]][b]));
-        shortfall[lane][b] = MARGIN_W'($signed(threshold[hypothesis[lane]][b])) -
+            MARGIN_W'($signed(threshold[r1_hypothesis[lane][b]][b]));
+        shortfall[lane][b] = MARGIN_W'($signed(threshold[r1_hypothesis[lane][b]][b])) -
             MARGIN_W'($signed(r1_filter[lane][boundary_filter(b)]));
         above[lane][b] = !excess[lane][b][MARGIN_W-1];
         magnitude[lane][b] = above[lane][b] ? MAGNITUDE_W'(excess[lane][b])
