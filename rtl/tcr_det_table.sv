@@ -19,7 +19,7 @@ module tcr_det_table
   localparam int unsigned SPAN = 4;  // feedback decisions in a hypothesis
   localparam int unsigned HYPS_PER_STEP = 2;
   localparam int unsigned TABLE_STEPS = HYPS / HYPS_PER_STEP;
-  localparam int unsigned STEP_W = $clog2(TABLE_STEPS);
+  localparam int unsigned STEP_W = $clog2(TABLE_STEPS + 1);
   localparam int unsigned PRODUCT_W = DET_COEF_W + RESP_W;
   localparam int unsigned SUM_W = FILT_W + 2;
 
@@ -52,7 +52,7 @@ module tcr_det_table
       if (state == EXPAND_ISI && step == STEP_W'(FILTERS)) begin
         state <= EXPAND_TABLE;
         step  <= '0;
-      end else if (state == EXPAND_TABLE && step == STEP_W'(TABLE_STEPS - 1)) begin
+      end else if (state == EXPAND_TABLE && step == STEP_W'(TABLE_STEPS)) begin
         state <= EXPAND_IDLE;
         step  <= '0;
       end else begin
@@ -115,18 +115,22 @@ module tcr_det_table
 
   // ISI WEIGHTS
   // isi_weight[m][i-1] is what decision a(k-i) adds to filter m, sum over j of q[m][j] * g[i+j].
-  // One filter a clock through nine shared multipliers. The products are registered and summed
-  // in the next clock, so filter m is written in step m + 1.
+  // One filter a clock through nine shared multipliers. The filter's coefficients are selected a
+  // clock ahead, and the products are registered and summed in the next clock, so filter m is
+  // written in step m + 1.
   logic        [FILTER_TAPS-1:0][DET_COEF_W-1:0] step_coef;
   logic signed [  PRODUCT_W-1:0]                 product_q  [   SPAN] [FILTER_TAPS];
   logic signed [     FILT_W-1:0]                 weight_next[   SPAN];
   logic signed [     FILT_W-1:0]                 isi_weight [FILTERS] [       SPAN];
 
-  always_comb begin
-    step_coef = coef[0];
-    for (int m = 1; m < FILTERS; m++) begin
-      if (step == STEP_W'(m)) begin
-        step_coef = coef[m];
+  always_ff @(posedge clk) begin
+    if (start) begin
+      step_coef <= snapshot[F_DET_Q+:FILTER_TAPS*DET_COEF_W];
+    end else begin
+      for (int m = 1; m < FILTERS; m++) begin
+        if (step == STEP_W'(m - 1)) begin
+          step_coef <= coef[m];
+        end
       end
     end
   end
@@ -169,13 +173,18 @@ module tcr_det_table
   // TABLE ENTRIES
   // Entries are kept whole, without a clamp, because the reliability needs the exact distance
   // from the filter output. Their magnitude stays below 2^20, so ENTRY_W bits hold every one.
-  logic signed [SUM_W-1:0] isi       [HYPS_PER_STEP] [   FILTERS];
-  logic signed [SUM_W-1:0] entry     [HYPS_PER_STEP] [BOUNDARIES];
-  logic        [ SPAN-1:0] hypothesis[HYPS_PER_STEP];
+  // The ISI sums of step s are registered, and the entries they give are written in step s + 1.
+  localparam int unsigned ROW_W = SPAN - 1;
+
+  logic signed [SUM_W-1:0] isi                                   [HYPS_PER_STEP] [   FILTERS];
+  logic signed [SUM_W-1:0] isi_q                                 [HYPS_PER_STEP] [   FILTERS];
+  logic        [ROW_W-1:0] row_q;  // step of the registered sums
+  logic signed [SUM_W-1:0] entry                                 [HYPS_PER_STEP] [BOUNDARIES];
+  logic        [ SPAN-1:0] hypothesis                            [HYPS_PER_STEP];
 
   always_comb begin
     for (int x = 0; x < HYPS_PER_STEP; x++) begin
-      hypothesis[x] = {step, 1'(x)};
+      hypothesis[x] = {ROW_W'(step), 1'(x)};
       for (int m = 0; m < FILTERS; m++) begin
         isi[x][m] = '0;
         for (int i = 0; i < SPAN; i++) begin
@@ -186,17 +195,29 @@ module tcr_det_table
           end
         end
       end
-      for (int b = 0; b < BOUNDARIES; b++) begin
-        entry[x][b] = (SUM_W'(boundary_thr[x][b]) <<< DET_COEF_FRAC) + isi[x][boundary_filter(b)];
-      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (state == EXPAND_TABLE) begin
+      isi_q <= isi;
+      row_q <= ROW_W'(step);
+    end
+  end
+
+  always_comb begin
+    for (int x = 0; x < HYPS_PER_STEP; x++) begin
+      for (int b = 0; b < BOUNDARIES; b++) begin
+        entry[x][b] = (SUM_W'(boundary_thr[x][b]) <<< DET_COEF_FRAC) + isi_q[x][boundary_filter(b)];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == EXPAND_TABLE && step != '0) begin
       for (int x = 0; x < HYPS_PER_STEP; x++) begin
         for (int b = 0; b < BOUNDARIES; b++) begin
-          threshold[hypothesis[x]][b] <= ENTRY_W'(entry[x][b]);
+          threshold[{row_q, 1'(x)}][b] <= ENTRY_W'(entry[x][b]);
         end
       end
     end

@@ -46,7 +46,7 @@ module tcr_det_chk
 );
 
   localparam int unsigned END_LATENCY = 8;  // clocks from the read_end word in to out
-  localparam int unsigned EXPAND_CYCLES = 12;  // four weight clocks and eight table clocks
+  localparam int unsigned EXPAND_CYCLES = 13;  // four weight clocks and nine table clocks
   localparam int unsigned DEPTH = 16;  // words in flight, at most eight
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned SIDE_W = LANES * TENT_W + LANES + 3;
