@@ -1121,8 +1121,8 @@ requested after their access cycle. ``SYNC_QUAL``, ``SYNC_ACQ_LIMIT`` and
 APB access time
 ~~~~~~~~~~~~~~~
 
-Every access phase must follow a setup phase, as APB4 requires, because the
-address is decoded in the setup phase. Once the post-reset clear has ended, an
+The address is decoded in the setup phase, so every access phase must follow a
+setup phase, as APB4 requires. Once the post-reset clear has ended, an
 access to a global register and an access that gets ``pslverr`` complete in
 their first access cycle, with no wait state. A zone window access that finds
 the table idle completes in its fourth access cycle.
@@ -1131,11 +1131,11 @@ Every APB access completes within ``APB_DONE_MAX`` (350) cycles, counted from
 its first access cycle and including the cycle in which ``pready`` is high, as
 long as ``rst_n`` stays high. The bound is the worst case at the zone table:
 
-- the operation already running, 5 cycles;
-- copies of all 16 zones, 6 cycles each;
-- snapshot requests, 7 cycles each, at most one every 10 cycles (a one-cycle
-  ``read_gate`` pulse gives the closest sector starts);
-- the access itself, 4 cycles.
+- the operation already running (5 cycles)
+- copies of all 16 zones (6 cycles each)
+- snapshot requests (7 cycles each), at most one every 10 cycles, the spacing
+  of sector starts under one-cycle ``read_gate`` pulses
+- the access itself (4 cycles)
 
 An access that starts during the post-reset clear completes within the same
 bound.
