@@ -173,25 +173,29 @@ module tcr_det_table
   // TABLE ENTRIES
   // Entries are kept whole, without a clamp, because the reliability needs the exact distance
   // from the filter output. Their magnitude stays below 2^20, so ENTRY_W bits hold every one.
-  // The ISI sums of step s are registered, and the entries they give are written in step s + 1.
+  // The ISI of step s is registered as two half sums, one for decisions 1 and 2 and one for
+  // decisions 3 and 4, and the entries they give are written in step s + 1.
   localparam int unsigned ROW_W = SPAN - 1;
+  localparam int unsigned HALVES = 2;
 
-  logic signed [SUM_W-1:0] isi                                   [HYPS_PER_STEP] [   FILTERS];
-  logic signed [SUM_W-1:0] isi_q                                 [HYPS_PER_STEP] [   FILTERS];
-  logic        [ROW_W-1:0] row_q;  // step of the registered sums
-  logic signed [SUM_W-1:0] entry                                 [HYPS_PER_STEP] [BOUNDARIES];
-  logic        [ SPAN-1:0] hypothesis                            [HYPS_PER_STEP];
+  logic signed [SUM_W-1:0] half_isi[HYPS_PER_STEP][FILTERS][HALVES];
+  logic signed [SUM_W-1:0] half_isi_q[HYPS_PER_STEP][FILTERS][HALVES];
+  logic [ROW_W-1:0] row_q;  // step of the registered sums
+  logic signed [SUM_W-1:0] entry[HYPS_PER_STEP][BOUNDARIES];
+  logic [SPAN-1:0] hypothesis[HYPS_PER_STEP];
 
   always_comb begin
     for (int x = 0; x < HYPS_PER_STEP; x++) begin
       hypothesis[x] = {ROW_W'(step), 1'(x)};
       for (int m = 0; m < FILTERS; m++) begin
-        isi[x][m] = '0;
-        for (int i = 0; i < SPAN; i++) begin
-          if (hypothesis[x][i]) begin
-            isi[x][m] = isi[x][m] + SUM_W'(isi_weight[m][i]);
-          end else begin
-            isi[x][m] = isi[x][m] - SUM_W'(isi_weight[m][i]);
+        for (int half = 0; half < HALVES; half++) begin
+          half_isi[x][m][half] = '0;
+          for (int i = half * SPAN / HALVES; i < (half + 1) * SPAN / HALVES; i++) begin
+            if (hypothesis[x][i]) begin
+              half_isi[x][m][half] = half_isi[x][m][half] + SUM_W'(isi_weight[m][i]);
+            end else begin
+              half_isi[x][m][half] = half_isi[x][m][half] - SUM_W'(isi_weight[m][i]);
+            end
           end
         end
       end
@@ -200,15 +204,16 @@ module tcr_det_table
 
   always_ff @(posedge clk) begin
     if (state == EXPAND_TABLE) begin
-      isi_q <= isi;
-      row_q <= ROW_W'(step);
+      half_isi_q <= half_isi;
+      row_q      <= ROW_W'(step);
     end
   end
 
   always_comb begin
     for (int x = 0; x < HYPS_PER_STEP; x++) begin
       for (int b = 0; b < BOUNDARIES; b++) begin
-        entry[x][b] = (SUM_W'(boundary_thr[x][b]) <<< DET_COEF_FRAC) + isi_q[x][boundary_filter(b)];
+        entry[x][b] = (SUM_W'(boundary_thr[x][b]) <<< DET_COEF_FRAC)
+            + half_isi_q[x][boundary_filter(b)][0] + half_isi_q[x][boundary_filter(b)][1];
       end
     end
   end
