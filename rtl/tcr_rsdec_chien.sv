@@ -163,13 +163,14 @@ module tcr_rsdec_chien
   logic [COUNT_W-1:0]               fill_next;
 
   // Each way's slot adds the roots of the ways ahead of it to the fill as one sum, rather than
-  // through a chain of increments.
+  // through a chain of increments. The sums are used only while way_valid is high, so it enables
+  // the writes alone.
   always_comb begin
     for (int k = 0; k <= WAYS; k++) begin
       logic [COUNT_W:0] earlier;
       earlier = '0;
       for (int i = 0; i < k; i++) begin
-        earlier = earlier + (COUNT_W + 1)'(way_valid && way_root[i]);
+        earlier = earlier + (COUNT_W + 1)'(way_root[i]);
       end
       if (k < WAYS) begin
         slot[k] = {1'b0, fill} + earlier;
