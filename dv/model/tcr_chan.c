@@ -36,6 +36,14 @@ struct word_fault {
     int word;
 };
 
+struct noise_burst {
+    long long first_bit;
+    long long end_bit;
+    double sigma;
+};
+
+#define MAX_BURSTS 16
+
 struct sector {
     long long first_bit;
     int preamble_bits;
@@ -47,6 +55,7 @@ struct sector {
     struct word_fault *faults;
     int fault_count;
     int fault_capacity;
+    unsigned char edc_fail[BLOCKS];
 };
 
 /* TRACK */
@@ -58,6 +67,9 @@ static int sector_count;
 static int sector_capacity;
 static uint64_t gap_state;
 static uint64_t noise_key;
+static uint64_t burst_key;
+static struct noise_burst bursts[MAX_BURSTS];
+static int burst_count;
 
 /* CHANNEL SETTINGS */
 static double snr_db = NOISE_OFF_DB;
@@ -91,18 +103,23 @@ static uint64_t next64(uint64_t *state)
     return mix64(*state);
 }
 
-static double uniform_at(uint64_t counter)
+static double uniform_at(uint64_t key, uint64_t counter)
 {
-    return ((double)(mix64(noise_key + counter) >> 11) + 0.5) * (1.0 / 9007199254740992.0);
+    return ((double)(mix64(key + counter) >> 11) + 0.5) * (1.0 / 9007199254740992.0);
 }
 
 /* The noise of a sample depends on its index alone, so samples can be drawn in
    any order and outside the rendered range. */
+static double gauss_with(uint64_t key, long long m)
+{
+    double u1 = uniform_at(key, 2 * (uint64_t)m);
+    double u2 = uniform_at(key, 2 * (uint64_t)m + 1);
+    return sqrt(-2.0 * log(u1)) * cos(2.0 * PI * u2);
+}
+
 static double gauss_at(long long m)
 {
-    double u1 = uniform_at(2 * (uint64_t)m);
-    double u2 = uniform_at(2 * (uint64_t)m + 1);
-    return sqrt(-2.0 * log(u1)) * cos(2.0 * PI * u2);
+    return gauss_with(noise_key, m);
 }
 
 /* TRACK STORAGE */
@@ -191,6 +208,24 @@ static unsigned int mark_error(int flips)
     return mask;
 }
 
+/* Smallest codeword that leaves the block syndrome nonzero, for a block
+   written to fail its EDC check. */
+static int failing_parity_word(int level, int syndrome)
+{
+    for (int v = 0; v < 16; v++) {
+        int word = tcr_code_word[v];
+        int nrz = level;
+        int levels = 0;
+        for (int bit = 0; bit < WORD_BITS; bit++) {
+            nrz ^= (word >> (WORD_BITS - 1 - bit)) & 1;
+            levels = (levels << 1) | nrz;
+        }
+        if (tcr_code_edc_final(syndrome, levels) != 0)
+            return word;
+    }
+    return tcr_code_word[0];
+}
+
 /* Parity words not replaced by a fault are chosen from the levels as written,
    so a replaced data word alone leaves every EDC check passing. */
 static void write_sector(const struct sector *s)
@@ -225,6 +260,8 @@ static void write_sector(const struct sector *s)
                 word = replaced[index];
             else if (w < BLOCK_WORDS)
                 word = tcr_code_word[nibble_of(s, block * BLOCK_WORDS + w)];
+            else if (s->edc_fail[block])
+                word = failing_parity_word(level, syndrome);
             else
                 word = tcr_code_parity_word(level, syndrome);
             for (int b = 0; b < WORD_BITS; b++) {
@@ -247,6 +284,8 @@ void tcr_chan_reset(int seed)
     track_length = 0;
     gap_state = mix64((uint64_t)(uint32_t)seed ^ 0x6761702062697473ull);
     noise_key = mix64((uint64_t)(uint32_t)seed ^ 0x6E6F697365000000ull);
+    burst_key = mix64((uint64_t)(uint32_t)seed ^ 0x6275727374000000ull);
+    burst_count = 0;
     rendered = 0;
     render_sigma = 0.0;
     render_dc = 0.0;
@@ -344,6 +383,36 @@ void tcr_chan_set_codeword(int sector, int index, int word)
     s->faults[f].index = index;
     s->faults[f].word = word & ((1 << WORD_BITS) - 1);
     write_sector(s);
+}
+
+void tcr_chan_fail_edc(int sector, int block)
+{
+    struct sector *s = sector_at(sector);
+    if (!s || block < 0 || block >= BLOCKS)
+        return;
+    s->edc_fail[block] = 1;
+    write_sector(s);
+}
+
+/* Extra noise on the samples of track bits first to first + bits - 1, drawn
+   apart from the channel noise so that a burst leaves the rest unchanged. */
+void tcr_chan_add_burst(long long first_bit, int bits, double sigma)
+{
+    if (burst_count == MAX_BURSTS || bits <= 0 || sigma <= 0.0)
+        return;
+    bursts[burst_count].first_bit = first_bit;
+    bursts[burst_count].end_bit = first_bit + bits;
+    bursts[burst_count].sigma = sigma;
+    burst_count++;
+}
+
+static double burst_noise(long long m, double t)
+{
+    double sigma = 0.0;
+    for (int b = 0; b < burst_count; b++)
+        if (t >= (double)bursts[b].first_bit - 0.5 && t < (double)bursts[b].end_bit - 0.5)
+            sigma += bursts[b].sigma;
+    return sigma > 0.0 ? sigma * gauss_with(burst_key, m) : 0.0;
 }
 
 /* LANDMARKS AND CONTENT */
@@ -496,6 +565,7 @@ void tcr_chan_render(double first_bit_sample)
             signal += track[edge_bit[e]] ? pulse : -pulse;
         }
         double noise = render_sigma > 0.0 ? render_sigma * gauss_at(m) : 0.0;
+        noise += burst_noise(m, t);
         samples[i] = (signed char)adc_clip(scale * signal + render_dc + noise);
     }
 

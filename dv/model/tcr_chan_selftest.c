@@ -264,6 +264,50 @@ static void test_faults(void)
     int expected = tcr_code_edc_final(syndrome, levels) != 0;
     check(edc_failures == expected, "EDC failures after word faults %d, expected %d", edc_failures,
           expected);
+
+    /* failing parity words leave the symbols and the MTR rule alone */
+    tcr_chan_fail_edc(0, 30);
+    tcr_chan_fail_edc(0, 214);
+    check(read_field(0, symbols, &invalid) == expected + 2, "EDC failures after two failing parity words");
+    int symbols_kept = 1;
+    for (int p = 16 * 30; p < 16 * 31; p++)
+        symbols_kept &= symbols[p] == tcr_chan_disk_symbol(0, p);
+    for (int p = 16 * 214; p < SECTOR_SYMBOLS; p++)
+        symbols_kept &= symbols[p] == tcr_chan_disk_symbol(0, p);
+    check(symbols_kept, "symbols of the failed blocks");
+    check(mtr_violations(tcr_chan_sector_bit(0, 2) + 205LL * 10, tcr_chan_sector_bit(0, 3)) == 0,
+          "MTR with failing parity words");
+}
+
+/* A burst adds noise to its own bits only, at the given level. */
+static void test_burst(void)
+{
+    static int clean[4000];
+    double square = 0.0;
+    int inside = 0;
+    int outside = 0;
+
+    tcr_chan_reset(8);
+    tcr_chan_set_channel(100.0, 2.0, 1.0, 0.0);
+    tcr_chan_set_rate(1.005, 0.0);
+    tcr_chan_add_gap(4000);
+    tcr_chan_render(0.0);
+    for (int m = 0; m < 4000; m++)
+        clean[m] = tcr_chan_adc_sample(m);
+    tcr_chan_add_burst(1000, 2000, 6.0);
+    tcr_chan_render(0.0);
+    for (int m = 0; m < 4000; m++) {
+        double t = m / 1.005;
+        int difference = tcr_chan_adc_sample(m) - clean[m];
+        if (t < 999.0 || t > 3000.0) {
+            outside += difference != 0;
+        } else if (t > 1000.0 && t < 2999.0) {
+            square += (double)difference * difference;
+            inside++;
+        }
+    }
+    check(outside == 0, "samples changed outside the burst: %d", outside);
+    check(fabs(square / inside / 36.0 - 1.0) < 0.1, "burst noise power %f of 36", square / inside);
 }
 
 /* CHANNEL */
@@ -380,6 +424,7 @@ int main(void)
 {
     test_format();
     test_faults();
+    test_burst();
     test_channel();
     printf("tcr_chan_selftest: %d passed, %d failed\n", passed, failed);
     return failed != 0;

@@ -35,6 +35,11 @@ int tcr_chan_add_sector(int preamble_bits, int data_seed);
 void tcr_chan_corrupt_symbol(int sector, int p, int xor_value); /* disk symbol p */
 void tcr_chan_corrupt_mark(int sector, int bits);               /* flip NRZI bits */
 void tcr_chan_set_codeword(int sector, int index, int word);    /* raw 5-bit word */
+/* Block 0 to 214 written with a valid parity word that fails its EDC check. */
+void tcr_chan_fail_edc(int sector, int block);
+/* Gaussian noise of sigma ADC LSBs added to the samples of track bits first_bit
+   to first_bit + bits - 1, on top of the channel noise (at most 16 bursts). */
+void tcr_chan_add_burst(long long first_bit, int bits, double sigma);
 
 /* Fix the track: bit 0's centre lies at absolute ADC sample first_bit_sample.
    Absolute sample m is lane m mod 8 of ADC word m div 8. */
