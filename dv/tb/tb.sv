@@ -180,8 +180,12 @@ module tb;
     longint last_tap;  // c(k_last) of the twin
   } delivered_t;
 
+  typedef logic [8*SECTOR_BYTES-1:0] sector_data_t;  // byte i in bits [8i+7:8i]
+
   expect_t expect_by_seq[int];
   delivered_t delivered[$];
+  sector_data_t delivered_data[$];  // bytes of each delivered sector, as output
+  sector_data_t packet_data;
 
   bit in_packet;
   bit packet_predicted;
@@ -200,6 +204,7 @@ module tb;
   longint exp_first_bit;
   longint exp_last_tap;
   longint packet_first_cycle;
+  int lists_compared_for = -1;  // mark whose erasure lists were last compared
 
   // Event counts since the last reset, as the twin keeps them, and since
   // cycle 0. The twin counts an event when it frames the bits, which is
@@ -314,6 +319,7 @@ module tb;
   function automatic void accept_beat();
     if (packet_predicted) begin
       check_status();
+      packet_data[64*beat+:64] = m_axis_tdata;
       for (int i = 0; i < 8; i++) begin
         int index = 8 * beat + i;
         int got = int'(m_axis_tdata[8*i+:8]);
@@ -348,11 +354,14 @@ module tb;
     entry.last_tap = packet_predicted ? exp_last_tap : -1;
     entry.sector = packet_registered ? packet_expect.sector : -1;
     delivered.push_back(entry);
+    delivered_data.push_back(packet_data);
     $display("cycle %0d: seq %0d delivered, first beat %0d, fail %0d, corrected %0d, erasures %0d, overrun_before %0d, %s",
              cycle, entry.seq, entry.first_cycle, entry.fail, entry.corrected, sts_erasures, entry.overrun_before,
              !packet_predicted ? "not predicted" : written_expected() ?
              "checked against the twin and the written data" : "checked against the twin");
     if (packet_mismatches > 4) fail($sformatf("seq %0d: %0d bytes differ", exp_seq, packet_mismatches));
+    if (packet_predicted && lists_compared_for != exp_seq)
+      fail($sformatf("seq %0d delivered with no erasure list handoff seen", exp_seq));
     if (packet_predicted) tcr_twin_pop();
     cnt_delivered++;
     cnt_failed += longint'(sts_fail);
@@ -410,6 +419,90 @@ module tb;
     end
   endfunction
 
+  // ERASURE LIST PROBE
+  // The lists are taken from the modulation decoder's handoff to the RS
+  // decoder and compared, as sets, with the twin's lists of the same sector
+  // once its prediction is at the head of the queue. A handoff belongs to the
+  // latest sector that the twin has framed, because the twin frames a sector
+  // before the design hands it off and the next one thousands of cycles later.
+  typedef struct {
+    int count[INTERLEAVES];
+    int index[INTERLEAVES][ERASE_LIMIT];
+  } erasure_lists_t;
+
+  erasure_lists_t handed_off[int];  // by mark count since reset
+  int last_handoff_mark = -1;
+  int lists_compared;
+  int lists_skipped;  // dropped sectors, which the twin never predicts
+
+  function automatic void lists_reset();
+    handed_off.delete();
+    last_handoff_mark = -1;
+    lists_compared_for = -1;
+  endfunction
+
+  function automatic void capture_lists();
+    erasure_lists_t lists;
+    int marks = tcr_twin_event_count(EV_SYNC_FOUND);
+    int mark = -1;
+    for (int m = marks - 1; m >= 0 && m >= marks - 4; m--)
+      if (tcr_twin_sector_last_tap(m) >= 0) begin
+        mark = m;
+        break;
+      end
+    if (mark < 0 || mark <= last_handoff_mark) begin
+      fail($sformatf("erasure lists handed off with no new sector framed by the twin (last handoff mark %0d)",
+                     last_handoff_mark));
+      return;
+    end
+    for (int i = 0; i < INTERLEAVES; i++) begin
+      lists.count[i] = int'(u_dut.sym_bus.erase_count[i]);
+      for (int e = 0; e < ERASE_LIMIT; e++) lists.index[i][e] = int'(u_dut.sym_bus.erase_pos[i][e]);
+    end
+    handed_off[mark] = lists;
+    last_handoff_mark = mark;
+  endfunction
+
+  function automatic string list_text(int values[$]);
+    string text = "";
+    foreach (values[e]) begin
+      if (e == 12) return {text, " ..."};
+      text = {text, e == 0 ? "" : " ", $sformatf("%0d", values[e])};
+    end
+    return text;
+  endfunction
+
+  function automatic void compare_lists();
+    int mark;
+    erasure_lists_t lists;
+    if (tcr_twin_pending() == 0) return;
+    mark = tcr_twin_seq();
+    if (mark == lists_compared_for) return;
+    while (handed_off.first(mark) != 0 && mark < tcr_twin_seq()) begin
+      handed_off.delete(mark);
+      lists_skipped++;
+    end
+    mark = tcr_twin_seq();
+    if (!handed_off.exists(mark)) return;
+    lists = handed_off[mark];
+    handed_off.delete(mark);
+    lists_compared_for = mark;
+    lists_compared++;
+    for (int i = 0; i < INTERLEAVES; i++) begin
+      int seen[$];
+      int predicted[$];
+      bit same;
+      for (int e = 0; e < lists.count[i] && e < ERASE_LIMIT; e++) seen.push_back(lists.index[i][e]);
+      seen.sort();
+      for (int e = 0; e < tcr_twin_erasure_count(i); e++) predicted.push_back(tcr_twin_erasure_index(i, e));
+      same = lists.count[i] == predicted.size() && seen.size() == predicted.size();
+      foreach (predicted[e]) if (same && seen[e] != predicted[e]) same = 1'b0;
+      if (!same)
+        fail($sformatf("seq %0d interleave %0d erasure list (%0d): %s, twin (%0d): %s", mark, i, lists.count[i],
+                       list_text(seen), predicted.size(), list_text(predicted)));
+    end
+  endfunction
+
   // CYCLE MONITOR
   // Samples the ports at the falling edge, when every input of the cycle has
   // been driven and every output has settled, and steps the twin once.
@@ -419,6 +512,8 @@ module tb;
     bit apb_done = psel === 1'b1 && penable === 1'b1 && pready === 1'b1;
     bit apb_write = apb_done && pwrite === 1'b1;
     if (active) begin
+      if (u_dut.sym_bus.sector_done === 1'b1) capture_lists();
+      compare_lists();
       score_output();
       count_events();
     end
@@ -427,7 +522,10 @@ module tb;
                    int'(apb_write), int'(paddr), pwdata, int'(pstrb), int'(pslverr === 1'b1),
                    int'(tlast_accepted), int'(evt_sync_found === 1'b1));
     if (!active && was_active) beats_at_reset = in_packet ? beat : 0;
-    if (!active) receiver_reset();
+    if (!active) begin
+      receiver_reset();
+      lists_reset();
+    end
     was_active = active;
     compare_events();
     if (cycle >= max_cycles)
@@ -718,12 +816,12 @@ module tb;
       current_read.rise = rise;
       current_read.first_track_bit = tcr_chan_sector_bit(first, 0) + longint'(lead);
       current_read.phase = phase;
-      current_read.omega = omega_q;
+      current_read.omega = zone < 16 && zone_valid_bits[zone] ? zone_omega(shadow_image[zone]) : omega_q;
       current_read.zone = zone < 16 ? zone : 0;
-      current_read.step = real'(omega_q) / real'(FRAC_ONE) / (1.0 + channel_ppm * 1.0e-6);
+      current_read.step = real'(current_read.omega) / real'(FRAC_ONE) / (1.0 + channel_ppm * 1.0e-6);
       current_read.open_loop = loop_cfg_value[0] ||
           (zone < 16 && shadow_image[zone][FLD_KP_ACQ+:FLD_LOOP_SHIFT_W] == '0);
-      tcr_chan_set_rate(real'(omega_q) / real'(FRAC_ONE), channel_ppm);
+      tcr_chan_set_rate(real'(current_read.omega) / real'(FRAC_ONE), channel_ppm);
       first_bit_sample = 8.0 * real'(rise + START_DELAY) + real'(phase) / real'(FRAC_ONE) +
           (offset - real'(current_read.first_track_bit)) * current_read.step;
       tcr_chan_render(first_bit_sample);
@@ -844,6 +942,8 @@ module tb;
       if (tcr_twin_pending() != 0) fail($sformatf("%0d predicted sectors left", tcr_twin_pending()));
       $display("events since reset: %0d marks, %0d timeouts, %0d sector ends, %0d aborts, %0d overruns, %0d zone errors",
                dut_events[0], dut_events[1], dut_events[2], dut_events[3], dut_events[4], dut_events[5]);
+      $display("erasure lists compared with the twin at %0d handoffs, %0d of dropped sectors not compared",
+               lists_compared, lists_skipped + handed_off.size());
       check_counters();
       if (tcr_twin_loop_settled()) check_loop_status("after the last read");
       else $display("loop registers not compared: the last read ended with timing errors still due");

@@ -79,6 +79,14 @@ package tcr_tb_pkg;
   localparam logic [31:0] FREEZE_EQ = 32'hE;  // gain, DC and LMS
   localparam int FIELD_BITS = 44_075;
 
+  // SECTOR LAYOUT
+  localparam int INTERLEAVES = 4;
+  localparam int RS_LENGTH = 860;
+  localparam int ERASE_LIMIT = 40;
+  localparam int DATA_SYMBOLS = 3280;
+  localparam int BLOCK_SYMBOLS = 16;
+  localparam int EDC_BLOCKS = 215;
+
   typedef logic [255:0] zone_word_t;
   typedef logic [1023:0] zone_image_t;
 
@@ -87,6 +95,8 @@ package tcr_tb_pkg;
   localparam longint FLUSH = 8;
   localparam longint LATENCY = 1344;  // last-tap cycle of the last data bit to first beat
   localparam int SECTOR_BEATS = 512;
+  localparam int SECTOR_BYTES = 4096;
+  localparam int USER_BITS = 32_768;
   localparam int ZONE_CLEAR = 64;
   localparam longint FRAC_ONE = 64'd1 << 24;
 
@@ -108,6 +118,8 @@ package tcr_tb_pkg;
   );
   import "DPI-C" function void tcr_chan_corrupt_mark(input int sector, input int bits);
   import "DPI-C" function void tcr_chan_set_codeword(input int sector, input int index, input int word);
+  import "DPI-C" function void tcr_chan_fail_edc(input int sector, input int block);
+  import "DPI-C" function void tcr_chan_add_burst(input longint first_bit, input int bits, input real sigma);
   import "DPI-C" function void tcr_chan_render(input real first_bit_sample);
   import "DPI-C" function longint tcr_chan_adc_word(input longint word);
   import "DPI-C" function longint tcr_chan_sector_bit(input int sector, input int which);
