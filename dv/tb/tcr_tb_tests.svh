@@ -33,6 +33,16 @@
         "corner_overrun": return 40_000;
         "full_rate_b2b": return 60_000;
         "counter_races": return 80_000;
+        "fail_erasures_41": return 30_000;
+        "fail_errors_21": return 30_000;
+        "fail_all_interleaves": return 30_000;
+        "fail_miscorrection": return 30_000;
+        "fail_noise_burst": return 30_000;
+        "fail_b2b_full_rate": return 45_000;
+        "erase_edc_blocks": return 45_000;
+        "erase_cap_ties": return 50_000;
+        "erase_invalid_words": return 25_000;
+        "zone_rate_change": return 60_000;
         default: return 20_000;
       endcase
     endfunction
@@ -1606,6 +1616,402 @@
       expect_delivered(8);
     endtask
 
+    // SECTOR CONTENT
+    // Nibbles of each track sector whose codeword was replaced by an invalid
+    // word, which the reader decodes to 0.
+    bit zeroed_nibble[int][int];
+
+    function automatic bit disk_bit(int sector, int q);
+      return 1'(tcr_chan_disk_symbol(sector, q / 10) >> (9 - q % 10));
+    endfunction
+
+    function automatic bit written_bit(int sector, int n);
+      return 1'(tcr_chan_user_byte(sector, n / 8) >> (7 - n % 8));
+    endfunction
+
+    // User bit n as read back at high SNR: the written symbol with its faults.
+    function automatic bit received_bit(int sector, int n);
+      if (zeroed_nibble.exists(sector) && zeroed_nibble[sector].exists(n / 4)) return 1'b0;
+      return disk_bit(sector, n);
+    endfunction
+
+    function automatic int nibble_value(int sector, int nibble);
+      int value = 0;
+      for (int b = 0; b < 4; b++) value = 2 * value + int'(disk_bit(sector, 4 * nibble + b));
+      return value;
+    endfunction
+
+    // A nibble that lies wholly inside symbol p.
+    function automatic int inner_nibble(int p);
+      return (10 * p + 3) / 4;
+    endfunction
+
+    task automatic invalid_nibble(int sector, int nibble);
+      tcr_chan_set_codeword(sector, field_word(nibble), 0);
+      zeroed_nibble[sector][nibble] = 1'b1;
+    endtask
+
+    // Symbol errors at distinct random indices of one interleave.
+    task automatic corrupt_interleave(int sector, int interleave, int count);
+      bit used[int];
+      while (used.size() < count) begin
+        int j = rng.range(0, RS_LENGTH - 1);
+        if (used.exists(j)) continue;
+        used[j] = 1'b1;
+        tcr_chan_corrupt_symbol(sector, INTERLEAVES * j + interleave, rng.range(1, 1023));
+      end
+    endtask
+
+    // SECTOR OUTCOMES
+    // The twin's verdict on each sector of a read, taken while its prediction
+    // is at the head of the queue.
+    typedef struct {
+      bit fail;
+      logic [INTERLEAVES-1:0] interleave_fail;
+      int count[INTERLEAVES];
+      int list[INTERLEAVES][ERASE_LIMIT];
+    } verdict_t;
+
+    verdict_t verdicts[$];
+    int read_first_delivered;
+
+    localparam int OUTCOME_PASS = 0;
+    localparam int OUTCOME_FAIL = 1;
+    localparam int OUTCOME_EITHER = 2;
+
+    // Reads the laid sectors under one gate in zone 0 with the current ready
+    // mode. Every sector must start exactly at c(k_last) + L, with sts_fail as
+    // the test expects, and CNT_FAILED must count the failures. A sector
+    // expected to pass must carry the written data.
+    task automatic read_outcomes(int outcome[$]);
+      int seq;
+      int failures = 0;
+      logic [31:0] failed_before;
+      logic [31:0] failed_after;
+      reg_read(REG_CNT_FAILED, failed_before);
+      verdicts.delete();
+      read_first_delivered = delivered.size();
+      begin_read(laid[0], 0, phase_q);
+      seq = seq_now();
+      foreach (laid[i]) expect_sector(laid[i], seq + i, outcome[i] == OUTCOME_PASS);
+      schedule_fall(data_end_cycle(current_read, laid[laid.size()-1]) + 16);
+      foreach (laid[i]) begin
+        verdict_t verdict;
+        wait_prediction(seq + i);
+        verdict.fail = tcr_twin_fail() != 0;
+        for (int interleave = 0; interleave < INTERLEAVES; interleave++) begin
+          verdict.interleave_fail[interleave] = tcr_twin_interleave_fail(interleave) != 0;
+          verdict.count[interleave] = tcr_twin_erasure_count(interleave);
+          for (int e = 0; e < ERASE_LIMIT; e++) verdict.list[interleave][e] = tcr_twin_erasure_index(interleave, e);
+        end
+        verdicts.push_back(verdict);
+        $display("sector %0d: twin fail %0d, failed interleaves %b, lists %0d %0d %0d %0d", i, verdict.fail,
+                 verdict.interleave_fail, verdict.count[0], verdict.count[1], verdict.count[2], verdict.count[3]);
+        if (outcome[i] != OUTCOME_EITHER && verdict.fail != (outcome[i] == OUTCOME_FAIL))
+          fail($sformatf("sector %0d: twin predicts sts_fail %0d, the stimulus is meant to give %0d", i, verdict.fail,
+                         outcome[i] == OUTCOME_FAIL));
+        while (tcr_twin_pending() != 0 && tcr_twin_seq() == ((seq + i) & SEQ_MASK)) @(posedge clk);
+      end
+      wait_idle();
+      drain();
+      if (delivered.size() - read_first_delivered != laid.size()) begin
+        fail($sformatf("%0d of %0d sectors delivered", delivered.size() - read_first_delivered, laid.size()));
+        return;
+      end
+      foreach (laid[i]) begin
+        delivered_t entry = delivered[read_first_delivered+i];
+        bit expected = outcome[i] == OUTCOME_EITHER ? verdicts[i].fail : outcome[i] == OUTCOME_FAIL;
+        if (entry.seq != ((seq + i) & SEQ_MASK)) fail($sformatf("sector %0d delivered as seq %0d", i, entry.seq));
+        if (entry.fail != expected) fail($sformatf("sector %0d: sts_fail %0d, expected %0d", i, entry.fail, expected));
+        if (entry.first_cycle - entry.last_tap != LATENCY)
+          fail($sformatf("sector %0d: first beat %0d cycles after its last-tap cycle", i, entry.first_cycle - entry.last_tap));
+        failures += int'(expected);
+      end
+      reg_read(REG_CNT_FAILED, failed_after);
+      if (failed_after - failed_before != 32'(failures))
+        fail($sformatf("CNT_FAILED went from %0d to %0d over %0d failed sectors", failed_before, failed_after, failures));
+    endtask
+
+    // Interleaves in as_read must hold every user bit as read back, and those
+    // in written the written bit.
+    function automatic void check_interleaves(int index, int sector, logic [3:0] as_read, logic [3:0] written);
+      int bad = 0;
+      for (int n = 0; n < USER_BITS; n++) begin
+        int interleave = (n / 10) % INTERLEAVES;
+        bit got = delivered_data[index][8*(n/8)+7-n%8];
+        bit expected;
+        if (as_read[interleave]) expected = received_bit(sector, n);
+        else if (written[interleave]) expected = written_bit(sector, n);
+        else continue;
+        if (got != expected) begin
+          bad++;
+          if (bad <= 4)
+            fail($sformatf("delivered sector %0d: user bit %0d (interleave %0d) is %0d, %s %0d", index - read_first_delivered,
+                           n, interleave, got, as_read[interleave] ? "read back" : "written", expected));
+        end
+      end
+      if (bad > 4) fail($sformatf("delivered sector %0d: %0d user bits differ", index - read_first_delivered, bad));
+    endfunction
+
+    function automatic bit verdict_lists(int sector, int interleave, int index);
+      for (int e = 0; e < verdicts[sector].count[interleave]; e++)
+        if (verdicts[sector].list[interleave][e] == index) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Fails unless the twin's list of the interleave holds exactly the given
+    // indices, or at least them if exact is clear.
+    function automatic void expect_list(int sector, int interleave, int indices[$], bit exact = 1'b1);
+      foreach (indices[k])
+        if (!verdict_lists(sector, interleave, indices[k]))
+          fail($sformatf("sector %0d: index %0d not on the twin's list of interleave %0d", sector, indices[k], interleave));
+      if (exact && verdicts[sector].count[interleave] != indices.size())
+        fail($sformatf("sector %0d: twin lists %0d erasures in interleave %0d, expected %0d", sector,
+                       verdicts[sector].count[interleave], interleave, indices.size()));
+    endfunction
+
+    function automatic int status_of(int sector, string field);
+      delivered_t entry = delivered[read_first_delivered+sector];
+      return field == "corrected" ? entry.corrected : entry.erasures;
+    endfunction
+
+    // UNCORRECTABLE SECTORS
+    // 41 invalid codewords, each inside its own symbol of interleave 2, with
+    // the written nibble nonzero so that every one is also an error. The cap
+    // leaves one unlisted, and the CRC must catch what the RS checks pass.
+    task automatic test_fail_erasures_41();
+      int marked = 0;
+      bring_up();
+      mark_start();
+      step = "41 erasure candidates in interleave 2";
+      lay_sectors(2);
+      for (int j = 200; marked < 41; j++) begin
+        int nibble = inner_nibble(INTERLEAVES * j + 2);
+        if (nibble_value(laid[0], nibble) == 0) continue;
+        invalid_nibble(laid[0], nibble);
+        marked++;
+      end
+      read_outcomes('{OUTCOME_FAIL, OUTCOME_PASS});
+      if (verdicts.size() != 2) return;
+      if (verdicts[0].count[2] != ERASE_LIMIT)
+        fail($sformatf("twin lists %0d erasures in interleave 2, expected the cap", verdicts[0].count[2]));
+      check_interleaves(read_first_delivered, laid[0], 4'b0000, 4'b1011);
+    endtask
+
+    // 21 symbol errors in interleave 1 fail it. The other interleaves are
+    // clean, so nothing is corrected and they keep the written data.
+    task automatic test_fail_errors_21();
+      bring_up();
+      mark_start();
+      step = "21 symbol errors in interleave 1";
+      lay_sectors(2);
+      corrupt_interleave(laid[0], 1, 21);
+      read_outcomes('{OUTCOME_FAIL, OUTCOME_PASS});
+      if (verdicts.size() != 2) return;
+      if (verdicts[0].interleave_fail != 4'b0010)
+        fail($sformatf("twin fails interleaves %b, expected 0010", verdicts[0].interleave_fail));
+      if (status_of(0, "corrected") != 0) fail($sformatf("sts_corrected %0d, expected 0", status_of(0, "corrected")));
+      check_interleaves(read_first_delivered, laid[0], 4'b0010, 4'b1101);
+    endtask
+
+    task automatic test_fail_all_interleaves();
+      bring_up();
+      mark_start();
+      step = "21 symbol errors in every interleave";
+      lay_sectors(2);
+      for (int interleave = 0; interleave < INTERLEAVES; interleave++) corrupt_interleave(laid[0], interleave, 21);
+      read_outcomes('{OUTCOME_FAIL, OUTCOME_PASS});
+      if (verdicts.size() != 2) return;
+      if (verdicts[0].interleave_fail != 4'b1111)
+        fail($sformatf("twin fails interleaves %b, expected 1111", verdicts[0].interleave_fail));
+      if (status_of(0, "corrected") != 0) fail($sformatf("sts_corrected %0d, expected 0", status_of(0, "corrected")));
+      check_interleaves(read_first_delivered, laid[0], 4'b1111, 4'b0000);
+    endtask
+
+    // 40 erasures fill interleave 3, and one error outside them leaves every
+    // RS check passing with a miscorrection. Only the CRC can flag it.
+    task automatic test_fail_miscorrection();
+      int listed[$];
+      bring_up();
+      mark_start();
+      step = "40 erasures and an error outside them in interleave 3";
+      lay_sectors(2);
+      for (int j = 300; j < 340; j++) begin
+        invalid_nibble(laid[0], inner_nibble(INTERLEAVES * j + 3));
+        listed.push_back(j);
+      end
+      tcr_chan_corrupt_symbol(laid[0], INTERLEAVES * 600 + 3, rng.range(1, 1023));
+      read_outcomes('{OUTCOME_FAIL, OUTCOME_PASS});
+      if (verdicts.size() != 2) return;
+      expect_list(0, 3, listed);
+      if (verdicts[0].interleave_fail != 4'b0000)
+        fail($sformatf("twin fails interleaves %b, expected none (RS checks pass)", verdicts[0].interleave_fail));
+      check_interleaves(read_first_delivered, laid[0], 4'b0000, 4'b0111);
+    endtask
+
+    // Noise of 10 ADC LSBs over twelve EDC blocks of the field, then a clean
+    // sector under the same gate.
+    task automatic test_fail_noise_burst();
+      longint first;
+      bring_up();
+      mark_start();
+      step = "noise burst over twelve EDC blocks";
+      lay_sectors(2);
+      first = tcr_chan_sector_bit(laid[0], 2) + 40 * 205;
+      tcr_chan_add_burst(first, 12 * 205, 10.0);
+      read_outcomes('{OUTCOME_FAIL, OUTCOME_PASS});
+    endtask
+
+    // Uncorrectable and clean sectors alternate at full rate with 64-bit gaps.
+    task automatic test_fail_b2b_full_rate();
+      bring_up();
+      mark_start();
+      step = "failed and clean sectors back to back";
+      lay_sectors(4);
+      corrupt_interleave(laid[0], 0, 21);
+      corrupt_interleave(laid[2], 3, 22);
+      read_outcomes('{OUTCOME_FAIL, OUTCOME_PASS, OUTCOME_FAIL, OUTCOME_PASS});
+      expect_events(EV_OVERRUN, 0);
+      expect_events(EV_SYNC_TIMEOUT, 0);
+      if (verdicts.size() != 4) return;
+      check_interleaves(read_first_delivered, laid[0], 4'b0001, 4'b1110);
+      check_interleaves(read_first_delivered + 2, laid[2], 4'b1000, 4'b0111);
+    endtask
+
+    // ERASURE MARKER
+    function automatic int block_indices(int first_block, int blocks, int interleave, ref int indices[$]);
+      for (int p = BLOCK_SYMBOLS * first_block; p < BLOCK_SYMBOLS * (first_block + blocks); p++)
+        if (p % INTERLEAVES == interleave) indices.push_back(p / INTERLEAVES);
+      return indices.size();
+    endfunction
+
+    // EDC failures with thr_edc at 15, so every symbol of a failed block is a
+    // candidate: the last block, three consecutive blocks and the block that
+    // holds the pad field, each with errors inside it, then a clean sector.
+    task automatic test_erase_edc_blocks();
+      int failed_from[3] = '{214, 120, 204};
+      int failed_blocks[3] = '{1, 3, 1};
+      bring_up();
+      mark_start();
+      step = "EDC failures in the last, consecutive and pad blocks";
+      reg_write(REG_ERASE_CFG, 32'h280F);
+      lay_sectors(4);
+      foreach (failed_from[s])
+        for (int b = failed_from[s]; b < failed_from[s] + failed_blocks[s]; b++) tcr_chan_fail_edc(laid[s], b);
+      for (int k = 0; k < 5; k++) tcr_chan_corrupt_symbol(laid[0], 3424 + rng.range(0, 15), rng.range(1, 1023));
+      for (int k = 0; k < 12; k++) tcr_chan_corrupt_symbol(laid[1], 1920 + rng.range(0, 47), rng.range(1, 1023));
+      tcr_chan_corrupt_symbol(laid[2], 3276, 3);
+      tcr_chan_corrupt_symbol(laid[2], 3277, rng.range(1, 1023));
+      tcr_chan_corrupt_symbol(laid[2], 3279, rng.range(1, 1023));
+      read_outcomes('{OUTCOME_PASS, OUTCOME_PASS, OUTCOME_PASS, OUTCOME_PASS});
+      reg_write(REG_ERASE_CFG, ERASE_CFG_RESET);
+      if (verdicts.size() != 4) return;
+      foreach (failed_from[s])
+        for (int interleave = 0; interleave < INTERLEAVES; interleave++) begin
+          int indices[$];
+          void'(block_indices(failed_from[s], failed_blocks[s], interleave, indices));
+          expect_list(s, interleave, indices, 1'b0);
+        end
+    endtask
+
+    // Ties at high SNR: four failed blocks give 16 candidates of equal score
+    // per interleave and the cap of 6 keeps the first six. One error sits on
+    // a listed symbol and one on a candidate that the cap left out. Then more
+    // candidates than the cap at 26 dB, where scores differ and a later
+    // candidate of lower score replaces an earlier one.
+    task automatic test_erase_cap_ties();
+      bring_up();
+      mark_start();
+      step = "ties under a cap of 6";
+      reg_write(REG_ERASE_CFG, 32'h060F);
+      lay_sectors(2);
+      for (int b = 60; b < 64; b++) tcr_chan_fail_edc(laid[0], b);
+      tcr_chan_corrupt_symbol(laid[0], INTERLEAVES * 241, rng.range(1, 1023));
+      tcr_chan_corrupt_symbol(laid[0], INTERLEAVES * 250 + 2, rng.range(1, 1023));
+      read_outcomes('{OUTCOME_PASS, OUTCOME_PASS});
+      if (verdicts.size() == 2)
+        for (int interleave = 0; interleave < INTERLEAVES; interleave++)
+          expect_list(0, interleave, '{240, 241, 242, 243, 244, 245});
+
+      step = "more candidates than a cap of 12 at 26 dB";
+      reg_write(REG_ERASE_CFG, 32'h0C7F);
+      tcr_chan_set_channel(26.0, 2.0, 1.0, 0.0);
+      lay_sectors(2);
+      for (int b = 100; b < 103; b++) tcr_chan_fail_edc(laid[0], b);
+      read_outcomes('{OUTCOME_EITHER, OUTCOME_EITHER});
+      tcr_chan_set_channel(100.0, 2.0, 1.0, 0.0);
+      reg_write(REG_ERASE_CFG, ERASE_CFG_RESET);
+      if (verdicts.size() == 2)
+        foreach (verdicts[s])
+          for (int interleave = 0; interleave < INTERLEAVES; interleave++)
+            if (verdicts[s].count[interleave] != 12)
+              fail($sformatf("sector %0d: twin lists %0d erasures in interleave %0d, the cap of 12 is not reached",
+                             s, verdicts[s].count[interleave], interleave));
+    endtask
+
+    // Invalid codewords with the reset thresholds: one inside a symbol, one
+    // across two symbols, two in one symbol, three in a row and one on a check
+    // symbol. The lists must hold exactly the symbols that they reach.
+    task automatic test_erase_invalid_words();
+      int nibbles[8] = '{2500, 3002, 3750, 3751, 4000, 4001, 4002, 8250};
+      int lists[INTERLEAVES][$];
+      bring_up();
+      mark_start();
+      step = "invalid codewords";
+      lay_sectors(2);
+      foreach (nibbles[k]) invalid_nibble(laid[0], nibbles[k]);
+      foreach (nibbles[k])
+        for (int q = 4 * nibbles[k]; q < 4 * nibbles[k] + 4; q++) begin
+          int p = q / 10;
+          int interleave = p % INTERLEAVES;
+          bit found = 1'b0;
+          for (int e = 0; e < lists[interleave].size(); e++) if (lists[interleave][e] == p / INTERLEAVES) found = 1'b1;
+          if (!found) lists[interleave].push_back(p / INTERLEAVES);
+        end
+      read_outcomes('{OUTCOME_PASS, OUTCOME_PASS});
+      if (verdicts.size() == 2)
+        for (int interleave = 0; interleave < INTERLEAVES; interleave++) expect_list(0, interleave, lists[interleave]);
+    endtask
+
+    // ZONE CHANGE TO ANOTHER RATE
+    // Zone 2 holds the d20 case at a bit rate 6% lower. A read in zone 0, one
+    // in zone 2 after the gate went low, whose back-to-back sector selects
+    // zone 0 and must keep the read's rate, and a read in zone 0 again.
+    task automatic test_zone_rate_change();
+      zone_image_t slow = with_phase(case_d20, phase_q);
+      longint omega_slow = omega_q * 106 / 100;
+      int seq;
+      bring_up();
+      slow[FLD_OMEGA+:FLD_OMEGA_W] = FLD_OMEGA_W'(omega_slow);
+      set_zone(2, slow);
+      set_zone_valid(16'h0007);
+      mark_start();
+
+      step = "zone 0";
+      lay_sectors(1);
+      read_all(0, phase_q);
+      check_rate(step);
+
+      step = "zone 2 at the lower rate, then zone 0 back to back";
+      lay_sectors(2);
+      begin_read(laid[0], 2, draw_phase());
+      seq = seq_now();
+      expect_sector(laid[0], seq, 1'b1, 2);
+      expect_sector(laid[1], seq + 1, 1'b1, 0);
+      zone_select_at(data_end_cycle(current_read, laid[0], 2) + 2, 0);
+      end_read_after(laid[1]);
+      check_rate(step);
+
+      step = "zone 0 again";
+      lay_sectors(1);
+      read_all(0, draw_phase());
+      check_rate(step);
+      drain();
+      expect_delivered(4);
+      expect_events(EV_ZONE_ERROR, 0);
+      expect_events(EV_SYNC_TIMEOUT, 0);
+    endtask
+
     task automatic run_test();
       case (test_name)
         "single_sector": test_single_sector();
@@ -1641,6 +2047,16 @@
         "corner_overrun": test_corner_overrun();
         "full_rate_b2b": test_full_rate_b2b();
         "counter_races": test_counter_races();
+        "fail_erasures_41": test_fail_erasures_41();
+        "fail_errors_21": test_fail_errors_21();
+        "fail_all_interleaves": test_fail_all_interleaves();
+        "fail_miscorrection": test_fail_miscorrection();
+        "fail_noise_burst": test_fail_noise_burst();
+        "fail_b2b_full_rate": test_fail_b2b_full_rate();
+        "erase_edc_blocks": test_erase_edc_blocks();
+        "erase_cap_ties": test_erase_cap_ties();
+        "erase_invalid_words": test_erase_invalid_words();
+        "zone_rate_change": test_zone_rate_change();
         default: $fatal(1, "unknown test %s", test_name);
       endcase
     endtask
