@@ -36,7 +36,10 @@ rtl_f=${RTL_F:-rtl/tcr_sim.f}
 model_c=$(ls dv/model/*.c | grep -v -e '_selftest\.c$' -e '_check\.c$')
 suffix=""
 [ $use_verilator = 1 ] && suffix=.verilator
+[ $random_start = 1 ] && suffix=$suffix.random
 log=$out/$test.$seed$suffix.log
+label="$test seed $seed"
+[ $random_start = 1 ] && label="$label, random start"
 
 if [ $use_verilator = 1 ]; then
   # BUILD ONCE
@@ -57,10 +60,10 @@ if [ $use_verilator = 1 ]; then
       done
       ar rcs "$out/model/libtcr_model.a" "$out"/model/*.o
       verilator --binary --timing --assert -Wno-fatal ${VERILATOR_FLAGS:-} --top-module tb \
-        -f "$rtl_f" -f dv/tb.f "$PWD/$out/model/libtcr_model.a" -LDFLAGS -lm \
+        -f "$rtl_f" -f dv/tb.f "$(realpath "$out/model/libtcr_model.a")" -LDFLAGS -lm \
         -Mdir "$out/verilator" -j "$(nproc)"
     ) >"$out/verilator-build.log" 2>&1; then
-      echo "FAIL $test seed $seed: Verilator build, see $out/verilator-build.log"
+      echo "FAIL $label: Verilator build, see $out/verilator-build.log"
       exit 1
     fi
   fi
@@ -85,8 +88,8 @@ status=0
 if grep -q "^tcr_twin: " "$log"; then status=1; fi
 if ! grep -q "^TEST $test SEED $seed PASSED" "$log"; then status=1; fi
 if [ $status = 0 ]; then
-  echo "PASS $test seed $seed ($(($(date +%s) - start)) s)"
+  echo "PASS $label ($(($(date +%s) - start)) s)"
 else
-  echo "FAIL $test seed $seed ($(($(date +%s) - start)) s), see $log"
+  echo "FAIL $label ($(($(date +%s) - start)) s), see $log"
 fi
 exit $status

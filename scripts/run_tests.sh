@@ -1,16 +1,28 @@
 #!/usr/bin/env bash
-# Runs every "test seed [known]" line of a list through run_test.sh, in parallel.
-# A line marked known is a listed failure: it is run and reported, and does
-# not fail the list, but a pass is reported so that the mark can be removed.
+# Runs every "test seed [mark ...]" line of a list through run_test.sh, in
+# parallel. A line marked known is a listed failure: it is run and reported,
+# and does not fail the list, but a pass is reported so that the mark can be
+# removed. A line marked random-start starts the design from a random state.
 set -uo pipefail
 cd "$(dirname "$0")/.."
 list=${1:-dv/tests.list}
 jobs=${JOBS:-$(nproc)}
 run_line() {
-  local test=$1 seed=$2 mark=${3:-}
-  local result
-  result=$(scripts/run_test.sh "$test" "$seed")
-  if [ "$mark" = known ]; then
+  local test=$1 seed=$2
+  shift 2
+  local known=0 options=() result mark
+  for mark in "$@"; do
+    case $mark in
+      known) known=1 ;;
+      random-start) options+=(-r) ;;
+      *)
+        echo "FAIL $test seed $seed: unknown mark '$mark' in the list"
+        return
+        ;;
+    esac
+  done
+  result=$(scripts/run_test.sh ${options[@]+"${options[@]}"} "$test" "$seed")
+  if [ $known = 1 ]; then
     case $result in
       PASS*) echo "KNOWN-NOW-PASSES ${result#PASS }" ;;
       *) echo "KNOWN-FAIL ${result#FAIL }" ;;
