@@ -305,6 +305,18 @@ long long tcr_chan_add_gap(int bits)
     return first;
 }
 
+long long tcr_chan_add_run(int bits)
+{
+    long long first = track_length;
+    unsigned char level = track_length > 0 ? track[track_length - 1] : 0;
+    if (bits < 0)
+        bits = 0;
+    track_reserve(track_length + bits);
+    for (int i = 0; i < bits; i++)
+        track[track_length++] = level;
+    return first;
+}
+
 long long tcr_chan_add_levels(const unsigned char *levels, int count)
 {
     long long first = track_length;

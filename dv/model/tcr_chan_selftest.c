@@ -294,6 +294,11 @@ static void test_burst(void)
     tcr_chan_render(0.0);
     for (int m = 0; m < 4000; m++)
         clean[m] = tcr_chan_adc_sample(m);
+    long long run = tcr_chan_add_run(16);
+    int held = 1;
+    for (long long b = run; b < run + 16; b++)
+        held &= tcr_chan_track_level(b) == tcr_chan_track_level(run - 1);
+    check(run == 4000 && held, "run holds the last level");
     tcr_chan_add_burst(1000, 2000, 6.0);
     tcr_chan_render(0.0);
     for (int m = 0; m < 4000; m++) {

@@ -27,6 +27,10 @@ void tcr_chan_set_rate(double omega, double ppm);
 /* Append random NRZ bits; returns the track bit index of the first one. */
 long long tcr_chan_add_gap(int bits);
 
+/* Append bits that hold the last level, with no transition; returns the track
+   bit index of the first one. */
+long long tcr_chan_add_run(int bits);
+
 /* Append preamble, mark and data field of a sector with user data drawn from
    data_seed; returns the sector id, counting from 0. */
 int tcr_chan_add_sector(int preamble_bits, int data_seed);
