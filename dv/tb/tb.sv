@@ -787,12 +787,14 @@ module tb;
     endtask
 
     // Appends sectors with gaps drawn between gap_low and gap_high bits; laid
-    // holds their ids.
-    task automatic lay_sectors(int count, int gap_low = 64, int gap_high = 64, int preamble = 512);
+    // holds their ids. A quiet end puts that many bits without a transition
+    // ahead of each random gap.
+    task automatic lay_sectors(int count, int gap_low = 64, int gap_high = 64, int preamble = 512, int quiet_end = 0);
       laid.delete();
       void'(tcr_chan_add_gap(400));
       for (int i = 0; i < count; i++) begin
         laid.push_back(tcr_chan_add_sector(preamble, rng.data_seed()));
+        void'(tcr_chan_add_run(quiet_end));
         void'(tcr_chan_add_gap(i == count - 1 ? 3000 : rng.range(gap_low, gap_high)));
       end
     endtask

@@ -110,6 +110,7 @@ package tcr_tb_pkg;
   );
   import "DPI-C" function void tcr_chan_set_rate(input real omega, input real ppm);
   import "DPI-C" function longint tcr_chan_add_gap(input int bits);
+  import "DPI-C" function longint tcr_chan_add_run(input int bits);
   import "DPI-C" function int tcr_chan_add_sector(input int preamble_bits, input int data_seed);
   import "DPI-C" function void tcr_chan_corrupt_symbol(
     input int sector,

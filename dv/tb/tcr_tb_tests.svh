@@ -1705,8 +1705,14 @@
           for (int e = 0; e < ERASE_LIMIT; e++) verdict.list[interleave][e] = tcr_twin_erasure_index(interleave, e);
         end
         verdicts.push_back(verdict);
-        $display("sector %0d: twin fail %0d, failed interleaves %b, lists %0d %0d %0d %0d", i, verdict.fail,
-                 verdict.interleave_fail, verdict.count[0], verdict.count[1], verdict.count[2], verdict.count[3]);
+        for (int interleave = 0; interleave < INTERLEAVES; interleave++) begin
+          int entries[$];
+          for (int e = 0; e < verdict.count[interleave]; e++) entries.push_back(verdict.list[interleave][e]);
+          if (entries.size() != 0) $display("  interleave %0d list: %s", interleave, list_text(entries));
+        end
+        $display("sector %0d: twin fail %0d, failed interleaves %b, lists %0d %0d %0d %0d, loop %0.0f ppm from the written rate",
+                 i, verdict.fail, verdict.interleave_fail, verdict.count[0], verdict.count[1], verdict.count[2],
+                 verdict.count[3], (real'(tcr_twin_loop_freq()) / real'(FRAC_ONE) / current_read.step - 1.0) * 1.0e6);
         if (outcome[i] != OUTCOME_EITHER && verdict.fail != (outcome[i] == OUTCOME_FAIL))
           fail($sformatf("sector %0d: twin predicts sts_fail %0d, the stimulus is meant to give %0d", i, verdict.fail,
                          outcome[i] == OUTCOME_FAIL));
@@ -1850,15 +1856,20 @@
     endtask
 
     // Noise of 10 ADC LSBs over twelve EDC blocks of the field, then a clean
-    // sector under the same gate.
+    // sector under the same gate. +BURST_SIGMA and +BURST_BLOCKS change the
+    // burst.
     task automatic test_fail_noise_burst();
       longint first;
+      real sigma = 10.0;
+      int blocks = 12;
       bring_up();
       mark_start();
-      step = "noise burst over twelve EDC blocks";
+      void'($value$plusargs("BURST_SIGMA=%f", sigma));
+      void'($value$plusargs("BURST_BLOCKS=%d", blocks));
+      step = $sformatf("noise burst of %0.1f LSB over %0d EDC blocks", sigma, blocks);
       lay_sectors(2);
       first = tcr_chan_sector_bit(laid[0], 2) + 40 * 205;
-      tcr_chan_add_burst(first, 12 * 205, 10.0);
+      tcr_chan_add_burst(first, blocks * 205, sigma);
       read_outcomes('{OUTCOME_FAIL, OUTCOME_PASS});
     endtask
 
@@ -1888,6 +1899,9 @@
     // EDC failures with thr_edc at 15, so every symbol of a failed block is a
     // candidate: the last block, three consecutive blocks and the block that
     // holds the pad field, each with errors inside it, then a clean sector.
+    // Each field ends in a quiet run, because a random gap that breaks the MTR
+    // rule right after the field can turn the decisions of its last bits and
+    // with them the last block's check.
     task automatic test_erase_edc_blocks();
       int failed_from[3] = '{214, 120, 204};
       int failed_blocks[3] = '{1, 3, 1};
@@ -1895,7 +1909,7 @@
       mark_start();
       step = "EDC failures in the last, consecutive and pad blocks";
       reg_write(REG_ERASE_CFG, 32'h280F);
-      lay_sectors(4);
+      lay_sectors(4, 64, 64, 512, 8);
       foreach (failed_from[s])
         for (int b = failed_from[s]; b < failed_from[s] + failed_blocks[s]; b++) tcr_chan_fail_edc(laid[s], b);
       for (int k = 0; k < 5; k++) tcr_chan_corrupt_symbol(laid[0], 3424 + rng.range(0, 15), rng.range(1, 1023));
@@ -1918,7 +1932,8 @@
     // per interleave and the cap of 6 keeps the first six. One error sits on
     // a listed symbol and one on a candidate that the cap left out. Then more
     // candidates than the cap at 26 dB, where scores differ and a later
-    // candidate of lower score replaces an earlier one.
+    // candidate of lower score replaces an earlier one. The first of those
+    // sectors has three failed blocks, so its lists must reach the cap.
     task automatic test_erase_cap_ties();
       bring_up();
       mark_start();
@@ -1942,11 +1957,10 @@
       tcr_chan_set_channel(100.0, 2.0, 1.0, 0.0);
       reg_write(REG_ERASE_CFG, ERASE_CFG_RESET);
       if (verdicts.size() == 2)
-        foreach (verdicts[s])
-          for (int interleave = 0; interleave < INTERLEAVES; interleave++)
-            if (verdicts[s].count[interleave] != 12)
-              fail($sformatf("sector %0d: twin lists %0d erasures in interleave %0d, the cap of 12 is not reached",
-                             s, verdicts[s].count[interleave], interleave));
+        for (int interleave = 0; interleave < INTERLEAVES; interleave++)
+          if (verdicts[0].count[interleave] != 12)
+            fail($sformatf("twin lists %0d erasures in interleave %0d, the cap of 12 is not reached",
+                           verdicts[0].count[interleave], interleave));
     endtask
 
     // Invalid codewords with the reset thresholds: one inside a symbol, one
