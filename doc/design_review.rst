@@ -24,9 +24,10 @@ it yet.
      - high
      - CRC-32 of the user data in the pad field, checked on the corrected slot
        before the first beat
-     - The decoder's unit testbench (40 erasures plus one error, 21 errors,
-       random beyond-capacity sectors: every one flagged). At the top level
-       ``corrupt_symbol`` and ``corner_erasures_40`` run within capacity only
+     - ``fail_miscorrection``, ``fail_erasures_41`` and ``fail_noise_burst``
+       (every RS check passes and the CRC flags the sector at L),
+       ``fail_errors_21``, ``fail_all_interleaves`` and ``fail_b2b_full_rate``
+       (failed interleaves), and the decoder's unit testbench
    * - R2
      - Gate falling just after the last bit aborts a whole sector, or leaves
        look-ahead words undrained so the sector never completes
@@ -67,16 +68,19 @@ it yet.
      - medium
      - Hold each block's symbols until its parity word is checked, release one
        per cycle, hand off after the last block
-     - List contents compared with the twin at every sector in every test, and
-       the twin self-test's cap and tie cases. A directed EDC failure in the
-       last block is not in the top-level list yet
+     - ``erase_edc_blocks`` (EDC failures in the last block, in consecutive
+       blocks and in the pad block), ``erase_cap_ties``,
+       ``erase_invalid_words``, the lists compared entry by entry with the
+       twin at every handoff in every test, and the twin self-test's cap and
+       tie cases
    * - R8
      - A back-to-back zone switch to another bit rate cannot be followed in the
        gap
      - medium
      - A back-to-back switch keeps the rate, a rate change needs the gate low
-     - ``zone_switch_b2b`` (one rate). Rate change across a low gate not
-       covered yet
+     - ``zone_switch_b2b`` (one rate), ``zone_rate_change`` (a read at a 6%
+       lower rate after the gate went low, with a back-to-back switch that
+       keeps that rate)
    * - R9
      - After a missed mark the search re-arms over data and falsely qualifies
      - medium

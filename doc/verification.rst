@@ -11,9 +11,10 @@ Writer and channel model
 ------------------------
 
 The model writes a track of NRZ levels. A gap is a run of random levels from
-the track seed. A sector is the preamble (NRZ 1100 from its first bit), the
-sync mark in NRZI from the last preamble level, and the 44,075-bit data field,
-which continues from the last level of the mark. User byte 8g + i is byte i,
+the track seed, which a test can precede with bits that hold the last level.
+A sector is the preamble (NRZ 1100 from its first bit), the sync mark in NRZI
+from the last preamble level, and the 44,075-bit data field, which continues
+from the last level of the mark. User byte 8g + i is byte i,
 least significant first, of the g-th splitmix64 output seeded with the sector's
 data seed. CRC, symbols, check symbols, codewords and parity words follow the
 interface specification.
@@ -26,7 +27,12 @@ Faults are applied to a stored sector, which is then written again:
   transitions come first, so up to 13 errors keep the MTR rule.
 - A word fault replaces a field word (0 to 8,814, block i's parity word at
   41i + 40). Parity words that are not replaced are chosen from the written
-  levels, so only a replaced parity word can fail an EDC check.
+  levels, so a replaced data word alone leaves every EDC check passing.
+- An EDC fault writes a block's parity word as the smallest codeword that
+  leaves the block's syndrome nonzero, so that block alone fails its check.
+- A noise burst adds Gaussian noise of a given level to the samples of a
+  range of track bits. It is drawn apart from the channel noise, so the rest
+  of the track is unchanged.
 
 The read-back signal adds ±1/(1 + (2(t − b)/density)²) for a transition into
 bit b, with t in bit periods. Transitions more than 64 bits away are left out.
