@@ -339,9 +339,13 @@ Tests
    * - erase_cap_ties
      - Four failed blocks at 100 dB give 16 candidates of equal score per
        interleave, and a cap of 6 must keep the first six. One error lies on
-       a listed symbol and one on a candidate that the cap left out. Then two
-       sectors at 26 dB with ``thr_low`` at 7 and a cap of 12. The first has
-       three failed blocks, and each of its lists must reach the cap.
+       a listed symbol and one on a candidate that the cap left out. The same
+       blocks again with a noise burst of 8 ADC LSBs over 50 bits of the last
+       one, whose candidates of lower score must each replace the latest
+       entry of score 15, so every list keeps a run of ties from index 240.
+       Then two sectors at 26 dB with ``thr_low`` at 7 and a cap of 12. The
+       first has three failed blocks, and each of its lists must reach the
+       cap.
    * - erase_invalid_words
      - Invalid codewords with the reset ``ERASE_CFG``: one inside a symbol,
        one across two symbols, two in one symbol, three in a row and one on a
@@ -450,10 +454,11 @@ Limits
   twin 9, 260, 265 and 657.
 - The erasure lists of a dropped sector are not compared, because the twin
   keeps no prediction for it.
-- The erasure marker's choice among more candidates than the cap is compared
-  with the twin, and the twin's self-test checks it against a second
-  implementation. At the top level the number of candidates is not visible,
-  so erase_cap_ties at 26 dB shows only that every list reaches the cap.
+- The scores of the candidates are not visible at the ports or through the
+  twin's interface. erase_cap_ties therefore checks the replacement rule
+  only through its outcome (ties kept from the earliest, entries from the
+  burst), and at 26 dB only that every list reaches the cap. The twin's
+  self-test checks the rule against a second implementation.
 - fail_noise_burst fails with seed 3 (listed as known), and with seeds 4, 5
   and 8 when run. The burst drives the timing loop's integrator to about
   -3,000 ppm, the rest of the sector slips by about 64 bits and the next

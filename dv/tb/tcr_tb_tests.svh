@@ -40,7 +40,7 @@
         "fail_noise_burst": return 30_000;
         "fail_b2b_full_rate": return 45_000;
         "erase_edc_blocks": return 45_000;
-        "erase_cap_ties": return 50_000;
+        "erase_cap_ties": return 60_000;
         "erase_invalid_words": return 25_000;
         "zone_rate_change": return 60_000;
         default: return 20_000;
@@ -1935,6 +1935,8 @@
     // candidate of lower score replaces an earlier one. The first of those
     // sectors has three failed blocks, so its lists must reach the cap.
     task automatic test_erase_cap_ties();
+      real burst_sigma = 8.0;
+      void'($value$plusargs("BURST_SIGMA=%f", burst_sigma));
       bring_up();
       mark_start();
       step = "ties under a cap of 6";
@@ -1947,6 +1949,34 @@
       if (verdicts.size() == 2)
         for (int interleave = 0; interleave < INTERLEAVES; interleave++)
           expect_list(0, interleave, '{240, 241, 242, 243, 244, 245});
+
+      // A short burst over symbols 1,016 to 1,019 (index 254, in the last
+      // failed block) lowers scores there below 15 in most interleaves. Each
+      // such candidate must replace the latest entry of score 15, so the list
+      // keeps a run of ties from index 240 and the rest comes from the burst.
+      step = "lower scores past the cap";
+      lay_sectors(2);
+      for (int b = 60; b < 64; b++) tcr_chan_fail_edc(laid[0], b);
+      tcr_chan_add_burst(tcr_chan_sector_bit(laid[0], 2) + 205 * 63 + 5 * 20, 50, burst_sigma);
+      read_outcomes('{OUTCOME_PASS, OUTCOME_PASS});
+      if (verdicts.size() == 2) begin
+        int replaced = 0;
+        for (int interleave = 0; interleave < INTERLEAVES; interleave++) begin
+          int ties = 0;
+          bit in_order = verdicts[0].count[interleave] == 6;
+          for (int e = 0; e < verdicts[0].count[interleave]; e++) begin
+            int index = verdicts[0].list[interleave][e];
+            if (index < 246) in_order &= index == 240 + ties++;
+            else in_order &= index >= 252;
+          end
+          if (!in_order)
+            fail($sformatf("interleave %0d keeps %0d ties, but not the earliest, or holds entries outside the burst",
+                           interleave, ties));
+          replaced += 6 - ties;
+        end
+        $display("%0d entries replaced by candidates of lower score", replaced);
+        if (replaced == 0) fail("the burst lowered no score, so no replacement was tried");
+      end
 
       step = "more candidates than a cap of 12 at 26 dB";
       reg_write(REG_ERASE_CFG, 32'h0C7F);
