@@ -27,6 +27,10 @@ void tcr_chan_set_rate(double omega, double ppm);
 /* Append random NRZ bits; returns the track bit index of the first one. */
 long long tcr_chan_add_gap(int bits);
 
+/* Append bits that hold the last level, with no transition; returns the track
+   bit index of the first one. */
+long long tcr_chan_add_run(int bits);
+
 /* Append preamble, mark and data field of a sector with user data drawn from
    data_seed; returns the sector id, counting from 0. */
 int tcr_chan_add_sector(int preamble_bits, int data_seed);
@@ -35,6 +39,11 @@ int tcr_chan_add_sector(int preamble_bits, int data_seed);
 void tcr_chan_corrupt_symbol(int sector, int p, int xor_value); /* disk symbol p */
 void tcr_chan_corrupt_mark(int sector, int bits);               /* flip NRZI bits */
 void tcr_chan_set_codeword(int sector, int index, int word);    /* raw 5-bit word */
+/* Block 0 to 214 written with a valid parity word that fails its EDC check. */
+void tcr_chan_fail_edc(int sector, int block);
+/* Gaussian noise of sigma ADC LSBs added to the samples of track bits first_bit
+   to first_bit + bits - 1, on top of the channel noise (at most 16 bursts). */
+void tcr_chan_add_burst(long long first_bit, int bits, double sigma);
 
 /* Fix the track: bit 0's centre lies at absolute ADC sample first_bit_sample.
    Absolute sample m is lane m mod 8 of ADC word m div 8. */
