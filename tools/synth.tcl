@@ -70,7 +70,8 @@ close $list_file
 read_rtl -top tcr_top {*}$sources
 read_sdc [dict get $options -sdc]
 
-synthesize -goal [dict get $options -goal] -effort [dict get $options -effort]
+# The stages guide the equivalence check of the routed netlist.
+synthesize -goal [dict get $options -goal] -effort [dict get $options -effort] -stages $out/stages
 
 # DESIGN REPORTS
 report_results > $out/results.txt

@@ -24,3 +24,17 @@ SYNTH_CMD = gatesyn --no-guess --allow GUESS-234 --run-record $(BUILD)/synth/run
             -platform $(SYNTH_PLATFORM) -threads $(SYNTH_THREADS)
 
 export SIM SIM_OPTS
+
+# PLACE AND ROUTE
+# The stock OpenROAD flow runs with the router in place of openroad.
+PNR_EXE   ?= $(shell command -v laypnr)
+PNR_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=$(PNR_EXE)
+
+# EQUIVALENCE
+# Proves the routed netlist against the RTL with the macros as black boxes.
+EQ_CMD = tools/eqcheck.sh $(BUILD)/eqcheck $(PNR_DIR)/results/asap7/tcr_top/base/6_final.v \
+         $(BUILD)/synth/stages $(NUM_CORES)
+
+# GATE-LEVEL SIMULATION
+# The kit's cell models run without their specify blocks, from X.
+SIM_GATE_OPTS ?= -nospecify
