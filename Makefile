@@ -10,7 +10,7 @@ RTL_F := rtl/tcr.f
 SIM_F := rtl/tcr_sim.f
 MODEL_C := $(filter-out %_selftest.c %_check.c,$(wildcard dv/model/*.c))
 
-.PHONY: all lint test elab synth mutants model-test unit-test top-test ber sync-target rs-vectors zone-cases interp-table clean
+.PHONY: all lint test elab synth pnr eqcheck gate-level mutants model-test unit-test top-test ber sync-target rs-vectors zone-cases interp-table clean
 
 all: lint test elab
 
@@ -29,6 +29,40 @@ synth:
 	mkdir -p $(BUILD)/synth
 	$(SYNTH_CMD)
 	cat $(BUILD)/synth/units.txt
+
+# LAYOUT
+# Every run starts from a clean folder, because the flow keeps results of
+# earlier netlists that make would not redo.
+PNR_DIR   := $(BUILD)/pnr
+NUM_CORES ?= $(shell nproc)
+
+pnr: synth
+	rm -rf $(PNR_DIR)
+	mkdir -p $(PNR_DIR)
+	$(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(PNR_DIR)) \
+	  SYNTH_NETLIST_FILES=$(abspath $(BUILD))/synth/tcr_top.v NUM_CORES=$(NUM_CORES) finish
+	$(PYTHON) scripts/pnr_report.py $(PNR_DIR)
+
+# EQUIVALENCE
+# Needs the routed netlist of make pnr and the synthesis stages of the same RTL.
+eqcheck:
+	$(EQ_CMD)
+
+# GATE-LEVEL SIMULATION
+# The synthesized netlist runs single_sector from X. The unit checkers are
+# left out because they bind to RTL internals. A gate-level checker requires
+# every control output to be known from the end of reset.
+GATE_DIR   := $(BUILD)/gate
+GATE_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
+              $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+
+gate-level: synth
+	mkdir -p $(GATE_DIR)
+	$(SIM) $(SIM_OPTS) $(SIM_GATE_OPTS) $(GATE_CELLS) $(BUILD)/synth/tcr_top.v -f dv/gl.f \
+	  $(MODEL_C) --top tb +TEST=single_sector +SEED=1 > $(GATE_DIR)/single_sector.log 2>&1 \
+	  || (tail -20 $(GATE_DIR)/single_sector.log; exit 1)
+	! grep -q "^tcr_twin: " $(GATE_DIR)/single_sector.log
+	grep "^TEST single_sector SEED 1 PASSED" $(GATE_DIR)/single_sector.log
 
 # TESTS
 test: model-test unit-test top-test

@@ -15,6 +15,12 @@ set_input_delay -min 50 -clock clk $data_inputs
 set_input_delay -max 518 -clock clk [get_ports rst_n]
 set_input_delay -min 50 -clock clk [get_ports rst_n]
 
+# The reset reaches about 33,000 flops, and its tree is built only by the
+# repair after global placement, so its paths are cut until then. Layout
+# takes this exception back before clock tree synthesis (syn/reset_timing.tcl)
+# and times the reset from there to sign-off.
+set_false_path -from [get_ports rst_n]
+
 # OUTPUTS
 set data_outputs [get_ports {m_axis_tdata[*] m_axis_tvalid m_axis_tlast \
                              sts_fail sts_corrected[*] sts_erasures[*] sts_seq[*] sts_overrun_before \
