@@ -62,6 +62,21 @@ testbenches of `tcr_itr` and `tcr_rsdec` and the top-level tests of
 `make ber`, `make sync-target` and `make synth` measure the targets below.
 The tools behind each step are listed in `tools/README.rst`.
 
+Sign-off runs outside CI:
+
+```
+make pnr eqcheck gate-level
+```
+
+`pnr` synthesizes the design and lays out the whole block, not unit by unit,
+with the stock OpenROAD flow from `syn/config.mk` and `syn/tcr_top.sdc`, at the
+ASAP7 slow (WC) and fast (BC) corners. `scripts/pnr_report.py` then reads the
+flow's reports and fails on negative slack, a router DRC violation or an
+unrouted net. `eqcheck` proves the routed netlist of the last `pnr` equal to
+the RTL, with the SRAM macros compared at their pins. `gate-level` runs
+`single_sector` on the synthesized netlist from X and requires every control
+output to be known once reset ends.
+
 ## Measured results
 
 | Figure | Target | Result | Make target |
@@ -70,19 +85,36 @@ The tools behind each step are listed in `tools/README.rst`.
 | Sync at the exact bit, 2,000 preambles, random phase, ±2,000 ppm, BER 1e-3 | at least 99.5% | 99.10% | `make sync-target` |
 | SNR at BER 1e-3, bit-exact detector against the floating-point model | within 0.2 dB | 24.12 dB against 24.21 dB | `make ber` |
 | Eight back-to-back sectors with 64-bit gaps, errors and erasures | full rate | 8 of 8 delivered, each first beat at L, no overrun | `make test` (`full_rate_b2b`) |
-| Setup slack at 2,590 ps, ASAP7 slow corner, by the synthesis tool's layout estimate | at least 0 | +6 ps | `make synth` |
-| Setup slack at 2,590 ps, netlist timing with an ideal clock | at least 0 | -249 ps (`u_itr`), missed | `make synth` |
-| Cells and registers of the full design, macros as black boxes | none set | 258,689 cells, 33,079 registers | `make synth` |
+| Setup slack at 2,590 ps, ASAP7 slow corner, by the synthesis tool's layout estimate | at least 0 | +16 ps | `make synth` |
+| Setup slack at 2,590 ps, netlist timing with an ideal clock, before layout repair | at least 0 | -318 ps (`u_itr`), missed | `make synth` |
+| Cells and registers of the full design, macros as black boxes | none set | 257,336 cells, 33,079 registers | `make synth` |
+| Setup slack at 2,590 ps after routing, WC / BC | at least 0 | +183.5 ps / +927.9 ps | `make pnr` |
+| Hold slack after routing, WC / BC | at least 0 | +44.6 ps / +20.5 ps | `make pnr` |
+| Setup and hold slack of the reset `rst_n` after routing, WC / BC | at least 0 | setup +294.1 / +962.0 ps, hold +225.3 / +105.6 ps | `make pnr` |
+| Router DRC violations and unrouted nets | 0 | 0 and 0 | `make pnr` |
+| Area, core utilization and cells without fill and taps | none set | 44,082 µm², 53%, 285,355 cells | `make pnr` |
+| Run time of `make pnr`, 5 threads on a shared machine | none set | 30 min, of which 23 min layout | `make pnr` |
+| Routed netlist against the RTL, macros compared at their pins | equivalent | equivalent (exit 0), 140 outputs and 808 macro pins compared with registers free, 9 min | `make eqcheck` |
+| `single_sector` on the synthesized netlist, started from X | passes | passes | `make gate-level` |
+| Control outputs known once reset ends, netlist started from X | all known | `sts_*` unknown until the first beat, missed | `make gate-level` |
 | One-line RTL mutants killed | 30, at most two waived | 28 killed, 2 waived | `make mutants` |
 
 ## Known issues
 
-- Timing missed by netlist timing before placement: worst slack -249 ps in
-  `u_itr` (2T detection), -157 ps in `u_det`, -116 ps in `u_regs` and -106 ps
-  in `u_eq`. Two rounds of RTL restructuring fixed the paths named at the time
+- Timing missed by netlist timing before placement: worst slack -318 ps in
+  `u_itr` (acquisition to loop integrator), -174 ps in `u_det`, -48 ps in
+  `u_sync` and -42 ps in `u_eq`. Two rounds of RTL restructuring fixed the paths named at the time
   (sync field end, CRC update, acquisition, equalizer gain), but synthesis
   spends the freed time on area and other paths fall below zero. A synthesis
-  margin is not set up yet. Placement and routing are not run.
+  margin is not set up yet. The layout's timing repair closes these paths,
+  and the routed block meets 2,590 ps at both corners.
+- `make gate-level` fails: `sts_fail`, `sts_corrected`, `sts_erasures`,
+  `sts_seq` and `sts_overrun_before` stay unknown from the end of reset until
+  the first beat of the first sector, because `tcr_rsdec_out` loads them
+  without a reset. The interface specification leaves them undefined while
+  `m_axis_tvalid` is low, but sign-off requires every control output to be
+  known after reset. The other control outputs are known from the first cycle
+  after reset.
 - `counter_races` seed 3 fails: with a commit completing in the read start's
   snapshot request cycle, the first sector reports 8 erasures where the model
   predicts 10, so either the commit reached that snapshot or the loops differ.
@@ -103,4 +135,4 @@ The tools behind each step are listed in `tools/README.rst`.
   for example four errors spaced three bits apart.
 - Erasure list contents are compared with the model only through the status
   and the corrected data, not entry by entry at the decoder.
-- Coverage, formal proofs and layout are not run yet.
+- Coverage and formal proofs are not run yet.
