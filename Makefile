@@ -10,7 +10,7 @@ RTL_F := rtl/tcr.f
 SIM_F := rtl/tcr_sim.f
 MODEL_C := $(filter-out %_selftest.c %_check.c,$(wildcard dv/model/*.c))
 
-.PHONY: all lint test elab synth pnr eqcheck gate-level mutants model-test unit-test top-test ber sync-target rs-vectors zone-cases interp-table clean
+.PHONY: all lint test elab synth pnr lec gate-level mutants model-test unit-test top-test ber sync-target rs-vectors zone-cases interp-table clean
 
 all: lint test elab
 
@@ -45,7 +45,7 @@ pnr: synth
 
 # EQUIVALENCE
 # Needs the routed netlist of make pnr and the synthesis stages of the same RTL.
-eqcheck:
+lec:
 	$(EQ_CMD)
 
 # GATE-LEVEL SIMULATION

@@ -65,14 +65,14 @@ The tools behind each step are listed in `tools/README.rst`.
 Sign-off runs outside CI:
 
 ```
-make pnr eqcheck gate-level
+make pnr lec gate-level
 ```
 
 `pnr` synthesizes the design and lays out the whole block, not unit by unit,
 with the stock OpenROAD flow from `syn/config.mk` and `syn/tcr_top.sdc`, at the
 ASAP7 slow (WC) and fast (BC) corners. `scripts/pnr_report.py` then reads the
 flow's reports and fails on negative slack, a router DRC violation or an
-unrouted net. `eqcheck` proves the routed netlist of the last `pnr` equal to
+unrouted net. `lec` proves the routed netlist of the last `pnr` equal to
 the RTL, with the SRAM macros compared at their pins. `gate-level` runs
 `single_sector` on the synthesized netlist from X and requires every control
 output to be known once reset ends.
@@ -94,7 +94,7 @@ output to be known once reset ends.
 | Router DRC violations and unrouted nets | 0 | 0 and 0 | `make pnr` |
 | Area, core utilization and cells without fill and taps | none set | 44,082 µm², 53%, 285,355 cells | `make pnr` |
 | Run time of `make pnr`, 5 threads on a shared machine | none set | 30 min, of which 23 min layout | `make pnr` |
-| Routed netlist against the RTL, macros compared at their pins | equivalent | equivalent (exit 0), 140 outputs and 808 macro pins compared with registers free, 9 min | `make eqcheck` |
+| Routed netlist against the RTL, macros compared at their pins | equivalent | equivalent (exit 0), 140 outputs and 808 macro pins compared with registers free, 9 min | `make lec` |
 | `single_sector` on the synthesized netlist, started from X | passes | passes | `make gate-level` |
 | Control outputs known once reset ends, netlist started from X | all known | `sts_*` unknown until the first beat, missed | `make gate-level` |
 | One-line RTL mutants killed | 30, at most two waived | 28 killed, 2 waived | `make mutants` |
