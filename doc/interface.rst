@@ -163,8 +163,9 @@ Ports
      - APB4 error, valid with ``pready``
 
 The ``sts_*`` signals hold the status of the sector being output from its
-first beat through its ``tlast`` beat. They are undefined when
-``m_axis_tvalid`` is low.
+first beat through its ``tlast`` beat. Reset clears them, and while
+``m_axis_tvalid`` is low they keep the last sector's status. Receivers should
+read them only with ``m_axis_tvalid`` high.
 
 Sector format
 -------------

@@ -169,7 +169,17 @@ module tcr_rsdec_out
     if (load) begin
       m_axis_tdata <= beat[0] ? fifo[fifo_rd][SLOT_DATA_W-1:AXIS_W] : fifo[fifo_rd][AXIS_W-1:0];
     end
-    if (load && first_beat) begin
+  end
+
+  // STATUS SIDEBAND
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sts_fail           <= 1'b0;
+      sts_corrected      <= '0;
+      sts_erasures       <= '0;
+      sts_seq            <= '0;
+      sts_overrun_before <= 1'b0;
+    end else if (load && first_beat) begin
       sts_fail           <= slot_fail[load_slot];
       sts_corrected      <= slot_corrected[load_slot];
       sts_erasures       <= slot_erasures[load_slot];
