@@ -33,6 +33,9 @@
         "corner_overrun": return 40_000;
         "full_rate_b2b": return 60_000;
         "counter_races": return 80_000;
+        "gate_in_flush": return 40_000;
+        "rs_limit": return 30_000;
+        "step_clamps": return 50_000;
         default: return 20_000;
       endcase
     endfunction
@@ -1606,6 +1609,131 @@
       expect_delivered(8);
     endtask
 
+    // GATE RISING AGAIN IN THE FLUSH
+    // Ends the read at fall and raises the gate back cycles later. The block
+    // takes the rise at fall + 9, when the flush is over, so the next read is
+    // rendered for that cycle on the given sector.
+    task automatic rise_in_flush(longint fall, int back, int sector);
+      real first_bit_sample;
+      schedule_fall(fall);
+      wait_until_cycle(fall);
+      begin_read(sector, 0, phase_q, 8);
+      current_read.rise = fall + FLUSH + 1;
+      first_bit_sample = 8.0 * real'(current_read.rise + START_DELAY) + real'(phase_q) / real'(FRAC_ONE) -
+          real'(current_read.first_track_bit) * current_read.step;
+      tcr_chan_render(first_bit_sample);
+      gate_rise_at = fall + longint'(back);
+      $display("cycle %0d: gate high again in cycle %0d, read starts in cycle %0d", cycle, gate_rise_at,
+               current_read.rise);
+    endtask
+
+    // Every read but the last ends early: in the mark search, in the start
+    // phase before the first ADC word, in the preamble, or in the data
+    // field. The gate comes back in each flush cycle in turn.
+    task automatic test_gate_in_flush();
+      longint at;
+      int seq;
+      bring_up();
+      mark_start();
+      lay_sectors(9);
+
+      step = "read ends in the mark search";
+      begin_read(laid[0], 0, phase_q, 8);
+      wait_sync_state(2, at);
+      rise_in_flush(at, 1, laid[1]);
+
+      step = "read ends before its first ADC word";
+      rise_in_flush(current_read.rise + 6, 2, laid[2]);
+
+      step = "read ends in the preamble";
+      wait_sync_state(1, at);
+      rise_in_flush(at, 3, laid[3]);
+
+      for (int back = 4; back <= 8; back++) begin
+        step = $sformatf("gate back %0d cycles after the fall", back);
+        rise_in_flush(current_read.rise + longint'(rng.range(20, 3000)), back, laid[back]);
+      end
+
+      step = "clean read after the flush";
+      seq = seq_now();
+      expect_sector(laid[8], seq);
+      end_read_after(laid[8]);
+      drain();
+      expect_delivered(1);
+      expect_events(EV_SYNC_TIMEOUT, 0);
+    endtask
+
+    // RS OUTCOMES AT THE LIMIT
+    // With every symbol a candidate and the cap at 30, each list holds the
+    // interleave's first 30 indices. Five symbol errors further on in
+    // interleave 0 then give 2e + s = 40, which must be corrected. A second
+    // read carries 21 symbol errors in interleave 1, beyond the code.
+    task automatic test_rs_limit();
+      int seq;
+      bring_up();
+      mark_start();
+
+      step = "five errors and 30 erasures in one interleave";
+      reg_write(REG_ERASE_CFG, 32'h1EFF);
+      lay_sectors(1);
+      for (int j = 0; j < 5; j++) tcr_chan_corrupt_symbol(laid[0], 4 * (100 + 7 * j), rng.range(1, 1023));
+      begin_read(laid[0], 0, phase_q);
+      seq = seq_now();
+      expect_sector(laid[0], seq);
+      schedule_fall(data_end_cycle(current_read, laid[0]) + 16);
+      wait_prediction(seq);
+      for (int interleave = 0; interleave < 4; interleave++)
+        if (tcr_twin_erasure_count(interleave) != 30 || tcr_twin_interleave_fail(interleave) != 0)
+          fail($sformatf("twin lists %0d erasures in interleave %0d, fail %0d", tcr_twin_erasure_count(interleave),
+                         interleave, tcr_twin_interleave_fail(interleave)));
+      wait_idle();
+      drain();
+      reg_write(REG_ERASE_CFG, ERASE_CFG_RESET);
+      if (delivered[$].fail || delivered[$].erasures != 120 || delivered[$].corrected != 5)
+        fail($sformatf("sts_fail %0d, sts_erasures %0d, sts_corrected %0d, expected 0, 120, 5", delivered[$].fail,
+                       delivered[$].erasures, delivered[$].corrected));
+
+      step = "21 errors in one interleave";
+      lay_sectors(1);
+      for (int j = 0; j < 21; j++) tcr_chan_corrupt_symbol(laid[0], 4 * (30 * j + 3) + 1, rng.range(1, 1023));
+      begin_read(laid[0], 0, phase_q);
+      seq = seq_now();
+      expect_sector(laid[0], seq);
+      end_read_after(laid[0]);
+      drain();
+      if (!delivered[$].fail) fail("sector with 21 errors in an interleave not flagged");
+      expect_delivered(2);
+    endtask
+
+    // NCO STEP CLAMPS
+    // A zone rate just above one sample per bit puts the step on its lower
+    // clamp, and one just below 8/7 on its upper clamp, at every error or
+    // jump that pushes past them.
+    task automatic test_step_clamps();
+      longint rates[2] = '{(64'd1 << 24) + 1024, 64'd19_126_233};
+      longint zone_rate = omega_q;
+      bring_up();
+      mark_start();
+      foreach (rates[i]) begin
+        zone_image_t image = with_phase(case_d20, phase_q);
+        int seq;
+        step = $sformatf("omega 0x%07x", rates[i]);
+        image[FLD_OMEGA+:FLD_OMEGA_W] = FLD_OMEGA_W'(rates[i]);
+        set_zone(0, image);
+        omega_q = rates[i];
+        lay_sectors(2);
+        begin_read(laid[0], 0, draw_phase());
+        seq = seq_now();
+        expect_sector(laid[0], seq);
+        expect_sector(laid[1], seq + 1);
+        end_read_after(laid[1]);
+        drain();
+      end
+      omega_q = zone_rate;
+      set_zone(0, with_phase(case_d20, phase_q));
+      expect_delivered(4);
+    endtask
+
     task automatic run_test();
       case (test_name)
         "single_sector": test_single_sector();
@@ -1641,6 +1769,9 @@
         "corner_overrun": test_corner_overrun();
         "full_rate_b2b": test_full_rate_b2b();
         "counter_races": test_counter_races();
+        "gate_in_flush": test_gate_in_flush();
+        "rs_limit": test_rs_limit();
+        "step_clamps": test_step_clamps();
         default: $fatal(1, "unknown test %s", test_name);
       endcase
     endtask
