@@ -10,7 +10,7 @@ RTL_F := rtl/tcr.f
 SIM_F := rtl/tcr_sim.f
 MODEL_C := $(filter-out %_selftest.c %_check.c,$(wildcard dv/model/*.c))
 
-.PHONY: all lint test elab synth mutants model-test unit-test top-test ber sync-target rs-vectors zone-cases interp-table clean
+.PHONY: all lint test elab synth mutants coverage model-test unit-test top-test ber sync-target rs-vectors zone-cases interp-table clean
 
 all: lint test elab
 
@@ -59,6 +59,14 @@ unit-test:
 
 top-test:
 	BUILD=$(BUILD) scripts/run_tests.sh dv/tests.list
+
+# COVERAGE
+# Line, branch and cover point figures from Verilator over every passing test
+# and the unit testbenches.
+JOBS ?= $(shell nproc)
+
+coverage:
+	$(PYTHON) scripts/coverage.py --build $(BUILD) --jobs $(JOBS)
 
 # MUTANTS
 mutants:
