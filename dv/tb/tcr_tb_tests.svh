@@ -35,7 +35,10 @@
         "counter_races": return 80_000;
         "gate_in_flush": return 40_000;
         "rs_limit": return 30_000;
-        "step_clamps": return 50_000;
+        "step_clamps": return 70_000;
+        "acq_timeout": return 20_000;
+        "abort_at_mark": return 20_000;
+        "eq_limits": return 60_000;
         default: return 20_000;
       endcase
     endfunction
@@ -1707,31 +1710,135 @@
 
     // NCO STEP CLAMPS
     // A zone rate just above one sample per bit puts the step on its lower
-    // clamp, and one just below 8/7 on its upper clamp, at every error or
-    // jump that pushes past them.
+    // clamp at negative acquisition errors, and one just below 8/7 leaves
+    // little room above it. Those two reads must deliver clean sectors. A
+    // third read at the upper rate, half a bit off the bit centres, makes
+    // the zero-phase jump large, so its first word is cut at the upper clamp
+    // and the rest goes out in kicks of that small room. The jump then
+    // outlasts the preamble, so only the twin predicts that read.
     task automatic test_step_clamps();
-      longint rates[2] = '{(64'd1 << 24) + 1024, 64'd19_126_233};
+      longint rates[3] = '{(64'd1 << 24) + 1024, 64'd19_126_233, 64'd19_126_233};
+      real offsets[3] = '{0.0, 0.0, 0.5};
       longint zone_rate = omega_q;
       bring_up();
       mark_start();
       foreach (rates[i]) begin
         zone_image_t image = with_phase(case_d20, phase_q);
         int seq;
-        step = $sformatf("omega 0x%07x", rates[i]);
+        bit clean = i < 2;
+        step = $sformatf("omega 0x%07x, %0.1f bit off the bit centres", rates[i], offsets[i]);
         image[FLD_OMEGA+:FLD_OMEGA_W] = FLD_OMEGA_W'(rates[i]);
         set_zone(0, image);
         omega_q = rates[i];
         lay_sectors(2);
-        begin_read(laid[0], 0, draw_phase());
+        begin_read(laid[0], 0, draw_phase(), -1, offsets[i]);
         seq = seq_now();
-        expect_sector(laid[0], seq);
-        expect_sector(laid[1], seq + 1);
+        expect_sector(laid[0], seq, clean);
+        expect_sector(laid[1], seq + 1, clean);
         end_read_after(laid[1]);
         drain();
+        if (clean) expect_delivered(2 * (i + 1));
       end
       omega_q = zone_rate;
       set_zone(0, with_phase(case_d20, phase_q));
-      expect_delivered(4);
+    endtask
+
+    // ACQUISITION TIMEOUT
+    // SYNC_ACQ_LIMIT below the qualification bit (175 on a clean preamble)
+    // times the sector out in ACQUIRE.
+    task automatic test_acq_timeout();
+      bring_up();
+      mark_start();
+      step = "acquisition limit of 100 bits";
+      reg_write(REG_SYNC_ACQ_LIMIT, 32'd100);
+      lay_sectors(1);
+      begin_read(laid[0], 0, phase_q, 8);
+      wait_event_count(EV_SYNC_TIMEOUT, all_events[EV_SYNC_TIMEOUT] + 1, 400, "acquisition timeout");
+      schedule_fall(cycle + 20);
+      wait_idle();
+      reg_write(REG_SYNC_ACQ_LIMIT, SYNC_ACQ_LIMIT_RESET);
+      expect_events(EV_SYNC_FOUND, 0);
+      clean_read();
+      drain();
+      expect_delivered(1);
+      expect_events(EV_SYNC_TIMEOUT, 1);
+    endtask
+
+    // GATE FALL ON THE FIRST DATA BIT
+    // With the timing loop frozen the read geometry gives c(D) exactly. The
+    // lead is picked so that D shares its word with the mark's last bit, and
+    // the gate falls in c(D), so the field is aborted in the mark's word.
+    task automatic test_abort_at_mark();
+      int lead = 8;
+      longint first_bit;
+      bring_up();
+      set_loop_cfg(FREEZE_TIMING);
+      mark_start();
+      step = "gate falls in the last-tap cycle of the first data bit";
+      lay_sectors(1);
+      first_bit = tcr_chan_sector_bit(laid[0], 2) - tcr_chan_sector_bit(laid[0], 0) - longint'(lead) +
+          longint'(zone_delay[0]);
+      if (first_bit % 8 == 0) lead++;
+      begin_read(laid[0], 0, phase_q, lead);
+      first_bit = read_bit(current_read, tcr_chan_sector_bit(laid[0], 2), 0);
+      $display("first data bit %0d, lane %0d, last-tap cycle %0d", first_bit, first_bit % 8,
+               last_tap_cycle(current_read, first_bit));
+      schedule_fall(last_tap_cycle(current_read, first_bit));
+      wait_idle();
+      set_loop_cfg('0);
+      clean_read();
+      drain();
+      expect_events(EV_SYNC_FOUND, 2);
+      expect_events(EV_ABORT, 1);
+      expect_delivered(1);
+    endtask
+
+    // EQUALIZER LIMITS
+    // Zone and channel settings that drive the output, the gain, the DC
+    // offset and the taps into saturation. Only the twin predicts the
+    // outcome, so the data is checked against it alone, and the loop
+    // registers after each read must equal the twin's.
+    task automatic limit_read(string what, zone_image_t image, real fe_gain, real fe_dc);
+      int seq;
+      step = what;
+      set_zone(0, with_phase(image, phase_q));
+      tcr_chan_set_channel(100.0, 2.0, fe_gain, fe_dc);
+      lay_sectors(1);
+      begin_read(laid[0], 0, phase_q);
+      seq = seq_now();
+      expect_sector(laid[0], seq, 1'b0);
+      end_read_after(laid[0]);
+      drain();
+      check_loop_status(what, 1'b0);
+    endtask
+
+    task automatic test_eq_limits();
+      zone_image_t image;
+      bring_up();
+      mark_start();
+
+      image = case_d20;
+      image[FLD_EQ_GAIN+:FLD_EQ_GAIN_W] = '1;
+      limit_read("equalizer gain at its largest value", image, 1.0, 0.0);
+
+      limit_read("front-end gain 0.22", case_d20, 0.22, 0.0);
+
+      image = case_d20;
+      image[FLD_EQ_DC+:FLD_EQ_DC_W] = 8'sd127;
+      limit_read("DC offset at +127 with a negative front-end offset", image, 1.0, -3.0);
+
+      image = case_d20;
+      image[FLD_EQ_DC+:FLD_EQ_DC_W] = -8'sd128;
+      limit_read("DC offset at -128 with a positive front-end offset", image, 1.0, 3.0);
+
+      image = case_d20;
+      image[FLD_LMS_SHIFT+:FLD_ADAPT_SHIFT_W] = 4'd1;
+      limit_read("LMS step shift 1", image, 1.0, 0.0);
+
+      tcr_chan_set_channel(100.0, 2.0, 1.0, 0.0);
+      set_zone(0, with_phase(case_d20, phase_q));
+      clean_read();
+      drain();
     endtask
 
     task automatic run_test();
@@ -1772,6 +1879,9 @@
         "gate_in_flush": test_gate_in_flush();
         "rs_limit": test_rs_limit();
         "step_clamps": test_step_clamps();
+        "acq_timeout": test_acq_timeout();
+        "abort_at_mark": test_abort_at_mark();
+        "eq_limits": test_eq_limits();
         default: $fatal(1, "unknown test %s", test_name);
       endcase
     endtask
