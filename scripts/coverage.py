@@ -62,6 +62,8 @@ def module_key(key):
     return "\x01".join(item for item in key.split("\x01") if not item.startswith("h\x02"))
 
 
+# An entry is a file glob, or FILE:FUNCTION for the lines of one function,
+# found in the source so that edits elsewhere in the file do not move it.
 def read_exclusions(path):
     exclusions = []
     with open(path) as table:
@@ -71,8 +73,33 @@ def read_exclusions(path):
             parts = line.split(None, 1)
             if len(parts) < 2 or len(parts[1].strip()) < 10:
                 fail(f"{path}:{number}: exclusion without a reason")
-            exclusions.append(parts[0])
+            pattern, _, function = parts[0].partition(":")
+            lines = None
+            if function:
+                lines = function_lines(pattern, function)
+                if lines is None:
+                    fail(f"{path}:{number}: function {function} not found in {pattern}")
+            exclusions.append((parts[0], pattern, lines))
     return exclusions
+
+
+def function_lines(source, function):
+    if not os.path.exists(source):
+        return None
+    text = open(source).read().split("\n")
+    for first, line in enumerate(text, 1):
+        if re.search(rf"\bfunction\b.*\b{re.escape(function)}\s*\(", line):
+            for last in range(first, len(text) + 1):
+                if re.match(r"\s*endfunction\b", text[last - 1]):
+                    return range(first, last + 1)
+    return None
+
+
+def excluded(entry, fields):
+    _, pattern, lines = entry
+    if not fnmatch.fnmatch(fields["f"], pattern):
+        return False
+    return lines is None or int(fields.get("l", 0)) in lines
 
 
 def unit_of(path):
@@ -220,13 +247,13 @@ def main():
     used = set()
     kept = []
     for key, fields, count in design:
-        matched = [pattern for pattern in exclusions if fnmatch.fnmatch(fields["f"], pattern)]
+        matched = [entry[0] for entry in exclusions if excluded(entry, fields)]
         used.update(matched)
         if not matched:
             kept.append((key, fields, count))
-    for pattern in exclusions:
-        if pattern not in used:
-            fail(f"exclusion {pattern} matches no coverage point")
+    for entry in exclusions:
+        if entry[0] not in used:
+            fail(f"exclusion {entry[0]} matches no coverage point")
     if not kept:
         fail("no coverage point of the RTL in the data")
     groups = {unit: [p for p in kept if unit_of(p[1]["f"]) == unit] for unit in UNITS + ["top"]}
@@ -257,16 +284,16 @@ def main():
             cover[name] = cover.get(name, 0) + count
     if not cover:
         fail("no cover point of the cover checker in the data")
-    first_hit = {}
+    hit_by = {}
     for path in data:
         test = os.path.basename(path)[:-4]
         for _, fields, count in read_points(path):
             scope = fields.get("h", "")
             if count and fields.get("page", "").startswith("v_user") and COVER_SCOPE in scope:
-                first_hit.setdefault(scope.split(COVER_SCOPE, 1)[1], []).append(test)
+                hit_by.setdefault(scope.split(COVER_SCOPE, 1)[1], []).append(test)
     print(f"\n{'Cover point':40} {'Hits':>9}  Runs")
     for name in sorted(cover):
-        tests = first_hit.get(name, [])
+        tests = hit_by.get(name, [])
         shown = " ".join(tests[:4]) + (f" and {len(tests) - 4} more" if len(tests) > 4 else "")
         print(f"{name:40} {cover[name]:9}  {shown if cover[name] else 'MISSED'}")
     missed = sum(1 for count in cover.values() if count == 0)
