@@ -297,6 +297,45 @@ Tests
        cycle and in a back-to-back request cycle is taken by the next
        snapshot only, which the twin shows at 26 dB with versions of the
        zone that differ in ``eq_dc``.
+   * - gate_in_flush
+     - Nine reads in a row. Each gate but the last falls in cycle f and is
+       high again one to eight cycles later, a different flush cycle each
+       time, so the next read starts at f + 9. The reads end in the mark
+       search (found by polling ``STATUS.sync_state``), 6 cycles after the
+       rise (before the first ADC word), in the preamble, and at random
+       points up to 3,000 cycles after the rise. Only the last read, a clean
+       sector, is delivered.
+   * - rs_limit
+     - ``ERASE_CFG`` with ``thr_low`` 15 and ``cap`` 30 lists the first 30
+       indices of every interleave, and five symbol errors at indices 100 to
+       128 of interleave 0 give 2e + s = 40. The sector must pass with the
+       written data, ``sts_erasures`` 120 and ``sts_corrected`` 5. A second
+       read with 21 symbol errors in interleave 1 must be flagged.
+   * - step_clamps
+     - Two back-to-back sectors in a zone with ω = 2^24 + 1,024, just above
+       one sample per bit, where negative acquisition errors reach the lower
+       step clamp, and two with ω = 19,126,233, just below 8/7. All four are
+       delivered clean. A third read at the upper rate starts half a bit off
+       the bit centres, so the first word of the zero-phase jump is cut at
+       the upper clamp and the rest goes out in kicks of 0.003 samples. The
+       jump then outlasts the preamble (with seed 1 the sector times out), so
+       that read is checked against the twin alone.
+   * - acq_timeout
+     - ``SYNC_ACQ_LIMIT`` at 100 bits, below the qualification bit, gives
+       one timeout in ACQUIRE and no mark. A clean read follows.
+   * - abort_at_mark
+     - Timing loop frozen from the rise. The lead is chosen so that the
+       first data bit D shares its word with the mark's last bit, and the
+       gate falls in c(D). The mark is found and the sector aborted. A clean
+       read follows.
+   * - eq_limits
+     - Reads with ``eq_gain`` at 1,023, with front-end gain 0.22, with
+       ``eq_dc`` at +127 and a −3 LSB front-end offset, with ``eq_dc`` at
+       −128 and +3 LSB, and with ``lms_shift`` at 1. Data is checked against
+       the twin only, and ``EQ_GAIN``, ``EQ_DC`` and ``EQ_TAP`` after each
+       read must equal the twin's. The output saturates and LMS takes taps to
+       their upper limit, but the gain and DC accumulators stay inside their
+       ranges.
 
 A counter is updated at the end of the cycle in which its ``tlast`` beat is
 accepted or its event pulses, so its new value is read from the next cycle
@@ -324,6 +363,90 @@ The five corner cases of the requirements are covered as follows.
      - corner_zone_switch, zone_switch_b2b
    * - Output backpressure beyond the buffer
      - corner_overrun, overrun
+
+Cover points
+------------
+
+The cover points are cover properties in the checker tcr_cover_chk, which is
+bound to tcr_top. Each point has a property of its own, because Verilator
+ignores ``binsof``, returns 0 from ``get_coverage()`` and merges the points
+of a generate loop into one. ``make coverage`` counts them in Verilator over
+the regression and the unit testbenches and prints every point with its hits
+and the runs that hit it. A missed point does not fail the target. It is a
+test to add, and any point still missed is listed in the README.
+
+Points that need internal signals take them through the bind statement
+(sync state, mark distance, RS verdict, zone pending bits, NCO step, gearbox
+leftover). A renamed signal then stops the build instead of losing the
+point.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Point
+     - Condition
+     - Hit by
+   * - c_sync_lane_0 to c_sync_lane_7
+     - Mark found with its last bit in lane 0 to 7 (from ``first_bit`` of
+       the sync result)
+     - random, back_to_back and many others, each lane at least 19 times
+   * - c_mark_errors_0 to c_mark_errors_2
+     - Mark found at distance 0, 1 or 2
+     - every test with a mark, mark_errors
+   * - c_mark_window_last_bit
+     - Mark ends on the last bit of the search window
+     - corner_mark_window, mark_window_end
+   * - c_end_in_acquire, c_end_in_search
+     - Read ends in ACQUIRE or SEARCH (state back to IDLE)
+     - most tests, gate_in_flush and registers
+   * - c_abort_in_data
+     - ``evt_abort``, a data field cut by the gate
+     - gate_fall_sweep, gate_in_flush, abort_at_mark
+   * - c_end_after_wait
+     - Read ends in WAIT_GATE_LOW, after a timeout, zone error or abort
+     - timeout_gate_held, acq_timeout, invalid_zone
+   * - c_fall_in_start, c_fall_in_run, c_fall_after_zone_error
+     - First low gate cycle f while the timing recovery waits for its first
+       ADC word, runs, or holds after a zone error
+     - gate_in_flush, most tests, invalid_zone
+   * - c_gate_back_1 to c_gate_back_8
+     - Gate high again in flush cycle f + 1 to f + 8
+     - gate_in_flush
+   * - c_step_at_min, c_step_at_max
+     - NCO step (with the kick) at 2^24 or at S_MAX while the read runs
+     - step_clamps, half_bit_phase
+   * - c_leftover_0 to c_leftover_7
+     - Gearbox holds 0 to 7 leftover bits when a group arrives
+     - every test
+   * - c_list_cap
+     - An erasure list holds exactly ``ERASE_CFG.cap`` entries (40 at most)
+     - corner_erasures_40, rs_limit
+   * - c_pad_erasure
+     - Index 819 (a pad symbol) on an erasure list
+     - corner_pad_erasures
+   * - c_rs_clean, c_rs_errors_only, c_rs_erasures_only,
+       c_rs_errors_and_erasures
+     - Interleave passes with no error and no erasure, with errors only,
+       with erasures only, or with both
+     - every test, corrupt_symbol, corner_erasures_40, full_rate_b2b
+   * - c_rs_at_limit
+     - Interleave passes with 2e + s = 40
+     - corner_erasures_40, rs_limit
+   * - c_rs_failed
+     - Interleave fails
+     - rs_limit
+   * - c_overrun, c_backpressure
+     - ``evt_overrun``, and ``m_axis_tvalid`` high with ``m_axis_tready`` low
+     - overrun, corner_overrun, back_to_back
+   * - c_zone_switch_b2b
+     - Back-to-back request with a valid zone other than the previous
+       sector's
+     - zone_switch_b2b, corner_zone_switch, apb_commit_b2b
+   * - c_commit_held, c_commit_at_snapshot
+     - A pending zone in use, and a request for a pending zone (copied
+       before its snapshot)
+     - registers, apb_commit_b2b, counter_races
 
 Sync target
 -----------
@@ -358,8 +481,8 @@ Limits
 - ``pslverr`` on the shadow of a pending zone is checked only where the
   outcome is certain (registers). Elsewhere the twin is given the
   ``pslverr`` seen and follows it.
-- The cover points of the checker are counted only where the simulator
-  reports them.
+- The cover points of tcr_top_chk are counted only where the simulator
+  reports them. Those of tcr_cover_chk are counted by ``make coverage``.
 - The specification does not give the cycle in which a word "enters" for
   the equalizer freeze bits. The twin takes the cycle of the ADC word that
   completes the word, r + 20 + A(v). The design takes them about six cycles

@@ -129,6 +129,95 @@ Where the specification leaves a choice the twin takes ``track_delay`` from the
 read start's snapshot, a back-to-back sector start for the loops whenever the
 previous field completes, and rotation 0 for X = Y = 0.
 
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL with Verilator
+and counts the test plan's cover points (see the test plan). It builds the
+top-level testbench and the unit testbenches of tcr_itr and tcr_rsdec with
+``--coverage-line`` and ``--coverage-user``, runs every line of
+dv/tests.list that is not marked ``known`` and each unit testbench with seeds
+1 to 3, and merges the runs with ``verilator_coverage``. ``JOBS`` sets the
+parallel builds and runs (all cores by default).
+
+The target fails if a build or a run fails, a run leaves no data file, the
+merge fails, a summary line of ``verilator_coverage`` cannot be read, or an
+exclusion matches nothing. A figure under 90% or a missed cover point does
+not fail it. Both are results, and the README lists them.
+
+- The instances of a module, and the same module in a unit testbench, are
+  merged before counting, so a line is covered when any of them reaches it.
+- Points are grouped into units by file name (``tcr_itr_*`` with
+  ``tcr_itr`` and so on). Each unit's points and the total are written to a
+  data file of their own, and the figures are ``verilator_coverage``'s
+  summary of that file.
+- Every point with its count is annotated into the sources under
+  ``$(BUILD)/coverage/report/annotated``.
+
+Exclusions are listed with their reasons in dv/coverage_exclusions.txt. A
+line names a file pattern, or a file and a function, whose lines the script
+finds in the source so that edits elsewhere do not move them. We exclude the
+behavioral SRAM models in rtl/sim and the functions that only build
+localparam tables at elaboration (Chien, CRC and erasure locator tables,
+syndrome roots, the mark's NRZ levels). No logic that runs in a cycle is
+excluded. The interpolator table (rtl/tcr_interp_pkg.sv) holds constants
+only and has no coverage point.
+
+The figures below are from ``make coverage`` with all 45 regression lines
+that are not marked ``known`` and 6 unit testbench runs, every one passing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - tcr_itr
+     - 178 of 179 (99.4%)
+     - 198 of 212 (93.4%)
+   * - tcr_eq
+     - 98 of 103 (95.1%)
+     - 100 of 102 (98.0%)
+   * - tcr_det
+     - 88 of 88 (100%)
+     - 87 of 88 (98.9%)
+   * - tcr_sync
+     - 46 of 46 (100%)
+     - 69 of 72 (95.8%)
+   * - tcr_moddec
+     - 60 of 77 (77.9%)
+     - 57 of 58 (98.3%)
+   * - tcr_rsdec
+     - 142 of 142 (100%)
+     - 200 of 200 (100%)
+   * - tcr_regs
+     - 74 of 75 (98.7%)
+     - 67 of 68 (98.5%)
+   * - Total
+     - 686 of 710 (96.6%)
+     - 778 of 800 (97.2%)
+
+All 50 cover points are hit. The points still missed are:
+
+- branches and case items whose statement is a ``return`` in a function
+  (below), among them the 17 case items of ``decode_word`` in tcr_moddec;
+- the saturation of the equalizer's gain and DC accumulators and the lower
+  tap limit, which eq_limits does not reach;
+- the integrator's upper clamp in tcr_itr_loop;
+- a zone error that reaches sync and framing in ACQUIRE, and a read end
+  while still in DATA (a mark on lane 7 of the read's last word);
+- the reliability path of a boundary distance that overflows the scale
+  multiplier in tcr_det_rel;
+- the ``default`` of the zone table's operation case, which no encoding
+  reaches.
+
+Verilator 5.052 counts no hit on a branch or case item of a function whose
+statement is a ``return``. For example, the ``return`` of the lower clamp in
+``step_multiple`` (tcr_itr_loop) shows no hit although c_step_at_min is hit
+882 times, and ``decode_word`` runs for every codeword while none of its 17
+case items shows a hit. We keep these points in the figures as missed
+rather than exclude them.
+
 Measured targets
 ----------------
 
@@ -157,6 +246,18 @@ Measured targets
      - fixed, at most 1,500
      - 1,344 in every test
      - ``make test``
+   * - Line coverage of the RTL, exclusions applied
+     - at least 90%
+     - 96.6% (686 of 710)
+     - ``make coverage``
+   * - Branch coverage of the RTL, exclusions applied
+     - at least 90%
+     - 97.2% (778 of 800)
+     - ``make coverage``
+   * - Cover points of the test plan hit
+     - every point
+     - 50 of 50
+     - ``make coverage``
 
 Every sync miss is a mark decided with more than two bit errors: the
 qualification never failed and the loop never lost lock in the run. The

@@ -51,14 +51,17 @@ are `doc/architecture.rst`, the design review findings
 ## Building and testing
 
 ```
-make lint elab test mutants
+make lint elab test mutants coverage
 ```
 
 This is the command that CI runs (`.ci/run`). `lint` runs Verilator `-Wall`
 and slang on the design, `elab` refuses latches, combinational loops and
 undriven or multiply driven nets, `test` runs the C model self-tests, the unit
 testbenches of `tcr_itr` and `tcr_rsdec` and the top-level tests of
-`dv/tests.list`, and `mutants` runs the mutant table `dv/mutants.tsv`.
+`dv/tests.list`, `mutants` runs the mutant table `dv/mutants.tsv`, and
+`coverage` runs the tests and unit testbenches in Verilator for line, branch
+and cover point coverage, with the exclusions and their reasons in
+`dv/coverage_exclusions.txt` (see `doc/verification.rst`).
 `make ber`, `make sync-target` and `make synth` measure the targets below.
 The tools behind each step are listed in `tools/README.rst`.
 
@@ -74,6 +77,9 @@ The tools behind each step are listed in `tools/README.rst`.
 | Setup slack at 2,590 ps, netlist timing with an ideal clock | at least 0 | -249 ps (`u_itr`), missed | `make synth` |
 | Cells and registers of the full design, macros as black boxes | none set | 258,689 cells, 33,079 registers | `make synth` |
 | One-line RTL mutants killed | 30, at most two waived | 28 killed, 2 waived | `make mutants` |
+| Line coverage of the RTL, exclusions applied | at least 90% | 96.6% (686 of 710) | `make coverage` |
+| Branch coverage of the RTL, exclusions applied | at least 90% | 97.2% (778 of 800) | `make coverage` |
+| Cover points of the test plan | every point hit | 50 of 50 | `make coverage` |
 
 ## Known issues
 
@@ -103,4 +109,11 @@ The tools behind each step are listed in `tools/README.rst`.
   for example four errors spaced three bits apart.
 - Erasure list contents are compared with the model only through the status
   and the corrected data, not entry by entry at the decoder.
-- Coverage, formal proofs and layout are not run yet.
+- `tcr_moddec` reaches 77.9% of its lines in `make coverage`, because
+  Verilator counts no hit on a branch or case item whose statement is a
+  `return` in a function (the 17 items of `decode_word`, and some clamp
+  branches elsewhere). The points stay in the figures as missed.
+- Coverage misses the saturation of the equalizer's gain and DC
+  accumulators, the integrator's upper clamp, a zone error reaching sync in
+  ACQUIRE and a read ending in DATA. `doc/verification.rst` lists them.
+- Formal proofs and layout are not run yet.
