@@ -154,6 +154,11 @@ not fail it. Both are results, and the README lists them.
 - Every point with its count is annotated into the sources under
   ``$(BUILD)/coverage/report/annotated``.
 
+From an empty build folder the target took 7 min 38 s with ``JOBS=3`` on a
+shared machine under a load of about 25, of which 5 min 24 s were the three
+builds (the RS decoder testbench is the longest). We have not timed it on
+eight free cores.
+
 Exclusions are listed with their reasons in dv/coverage_exclusions.txt. A
 line names a file pattern, or a file and a function, whose lines the script
 finds in the source so that edits elsewhere do not move them. We exclude the
