@@ -2060,6 +2060,8 @@
       expect_delivered(4);
       expect_events(EV_ZONE_ERROR, 0);
       expect_events(EV_SYNC_TIMEOUT, 0);
+    endtask
+
     // GATE RISING AGAIN IN THE FLUSH
     // Ends the read at fall and raises the gate back cycles later. The block
     // takes the rise at fall + 9, when the flush is over, so the next read is
