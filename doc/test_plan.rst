@@ -358,14 +358,6 @@ Tests
        0 again. ``LOOP_FREQ`` after each read lies within 300 ppm of the
        written rate.
 
-The fail and erase tests read their sectors under one gate with ready high.
-Every sector must start exactly at c(k_last) + L with ``sts_fail`` as the
-stimulus demands, and the twin must agree. ``CNT_FAILED`` must rise by the
-number of failed sectors, and the clean sector after a failed one must carry
-the written data. In a failed interleave every user bit must equal the bit as
-read back, which at 100 dB is the written symbol with its faults and 0 in a
-nibble whose codeword was replaced by an invalid word. The twin alone
-predicts the data of an interleave that the RS decoder miscorrects.
    * - gate_in_flush
      - Nine reads in a row. Each gate but the last falls in cycle f and is
        high again one to eight cycles later, a different flush cycle each
@@ -406,6 +398,14 @@ predicts the data of an interleave that the RS decoder miscorrects.
        their upper limit, but the gain and DC accumulators stay inside their
        ranges.
 
+The fail and erase tests read their sectors under one gate with ready high.
+Every sector must start exactly at c(k_last) + L with ``sts_fail`` as the
+stimulus demands, and the twin must agree. ``CNT_FAILED`` must rise by the
+number of failed sectors, and the clean sector after a failed one must carry
+the written data. In a failed interleave every user bit must equal the bit as
+read back, which at 100 dB is the written symbol with its faults and 0 in a
+nibble whose codeword was replaced by an invalid word. The twin alone
+predicts the data of an interleave that the RS decoder miscorrects.
 A counter is updated at the end of the cycle in which its ``tlast`` beat is
 accepted or its event pulses, so its new value is read from the next cycle
 on. A clearing write completing in that same cycle leaves the update, and so
