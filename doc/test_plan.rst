@@ -406,6 +406,7 @@ the written data. In a failed interleave every user bit must equal the bit as
 read back, which at 100 dB is the written symbol with its faults and 0 in a
 nibble whose codeword was replaced by an invalid word. The twin alone
 predicts the data of an interleave that the RS decoder miscorrects.
+
 A counter is updated at the end of the cycle in which its ``tlast`` beat is
 accepted or its event pulses, so its new value is read from the next cycle
 on. A clearing write completing in that same cycle leaves the update, and so
