@@ -1,4 +1,5 @@
 +incdir+dv/tb
++define+TCR_GATE_LEVEL
 rtl/tcr_pkg.sv
 rtl/sim/fakeram_256x128.sv
 rtl/sim/fakeram7_64x256.sv

@@ -455,10 +455,12 @@ module tb;
                      last_handoff_mark));
       return;
     end
+`ifndef TCR_GATE_LEVEL
     for (int i = 0; i < INTERLEAVES; i++) begin
       lists.count[i] = int'(u_dut.sym_bus.erase_count[i]);
       for (int e = 0; e < ERASE_LIMIT; e++) lists.index[i][e] = int'(u_dut.sym_bus.erase_pos[i][e]);
     end
+`endif
     handed_off[mark] = lists;
     last_handoff_mark = mark;
   endfunction
@@ -512,8 +514,11 @@ module tb;
     bit apb_done = psel === 1'b1 && penable === 1'b1 && pready === 1'b1;
     bit apb_write = apb_done && pwrite === 1'b1;
     if (active) begin
+      // The netlist has no list handoff to probe, so the lists are compared on the RTL only.
+`ifndef TCR_GATE_LEVEL
       if (u_dut.sym_bus.sector_done === 1'b1) capture_lists();
       compare_lists();
+`endif
       score_output();
       count_events();
     end
