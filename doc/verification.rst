@@ -43,10 +43,47 @@ Reed-Solomon cross-check
 ------------------------
 
 scripts/gen_rs_vectors.py writes dv/tests/cases/rs_vectors.txt with galois
-0.4.11: the generator, random codewords, and received words with erasures,
-syndromes and galois's decoding. galois does not accept RS(860, 820), so the
-script uses its RS(1023, 983) shortened to 820 data symbols, the same code.
-dv/model/tcr_rs_check.c checks the C encoder and syndromes against the file.
+0.4.11 (``make rs-vectors`` installs it in a virtual environment under the
+build folder). galois does not accept RS(860, 820), so the script uses its
+RS(1023, 983) shortened to 820 data symbols, the same code. The file holds the
+generator, 16 codewords and 212 received words, each with its codeword, its
+erasures, its syndromes and galois's decoding:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - (errors, erasures)
+     - Words
+   * - Within reach
+     - (0, 0), (1, 0), (5, 0), (12, 0), (0, 1), (0, 20), (3, 7), (8, 15),
+       (12, 14)
+     - 62
+   * - 2e + s = 40 exactly
+     - (20, 0), (0, 40), (1, 38), (5, 30), (10, 20), (15, 10), (19, 2)
+     - 68
+   * - Beyond reach, random
+     - (21, 0), (20, 1), (1, 39), (2, 37), (10, 21), (15, 11), (0, 41),
+       (30, 0), (40, 0), (25, 20)
+     - 70
+   * - Beyond reach, within reach of another codeword
+     - 21 errors, or 11 errors and 20 erasures, against a codeword that
+       differs by a shifted generator
+     - 12
+
+dv/model/tcr_rs_check.c (run by ``make model-test``) checks the C encoder and
+syndromes on every word, and runs the C decoder on every received word. The
+decoder's failure flag and output word must equal galois's result, and its
+count of changed symbols must equal the symbols galois changed. Within reach
+both must return the written codeword.
+
+galois reports success on 8 words of the (1, 39) class with a word whose
+syndromes are not zero, having filled the erasures and left the error in
+place. We take such a result as a failure that galois did not notice, so the
+check requires the C decoder to fail there and keep the received word, and
+counts the case apart. A galois success with a valid codeword other than the
+written one (the 12 built words) must be matched exactly, because a
+bounded-distance decoder has only one answer within reach.
 
 Zone case files
 ---------------

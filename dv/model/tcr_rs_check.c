@@ -104,6 +104,34 @@ static void directed(const int *codeword)
     printf("tcr_rs_check: %d directed decodings\n", cases);
 }
 
+/* Reads a count and that many position and value pairs into word. */
+static int apply_changes(char **cursor, int *word)
+{
+    int count;
+    if (parse(cursor, &count, 1, 10) != 1 || count < 0 || count > TCR_RS_N)
+        return 0;
+    for (int i = 0; i < count; i++) {
+        int position;
+        int value;
+        if (parse(cursor, &position, 1, 10) != 1 || parse(cursor, &value, 1, 16) != 1)
+            return 0;
+        if (position < 0 || position >= TCR_RS_N)
+            return 0;
+        word[position] = value;
+    }
+    return 1;
+}
+
+/* RECEIVED WORD CLASSES */
+enum { WITHIN_REACH, BOTH_FAILED, SAME_MISCORRECTION, GALOIS_NOT_A_CODEWORD, CLASSES };
+
+static const char *class_name[CLASSES] = {
+    "within reach, both decoded to the written codeword",
+    "beyond reach, both failed",
+    "beyond reach, both decoded to the same other codeword",
+    "beyond reach, galois success with a word that is no codeword, model failure",
+};
+
 int main(int argc, char **argv)
 {
     const char *path = argc > 1 ? argv[1] : "dv/tests/cases/rs_vectors.txt";
@@ -124,6 +152,7 @@ int main(int argc, char **argv)
     int check_symbols[TCR_RS_PARITY];
     int syndrome[TCR_RS_PARITY];
     int expected[TCR_RS_PARITY + 1];
+    int classes[CLASSES] = {0};
     int number = 0;
     int codewords = 0;
     int words = 0;
@@ -132,6 +161,10 @@ int main(int argc, char **argv)
         number++;
         if (line[0] == '#' || line[0] == '\n')
             continue;
+        if (!strchr(line, '\n')) {
+            check(0, number, "line too long");
+            break;
+        }
         char *cursor = strchr(line, ' ');
         if (!cursor) {
             check(0, number, "malformed line");
@@ -156,18 +189,23 @@ int main(int argc, char **argv)
             codewords++;
 
         } else if (!strcmp(line, "received")) {
-            check(parse(&cursor, received, TCR_RS_N, 16) == TCR_RS_N, number, "received length");
+            memcpy(received, codeword, sizeof received);
+            check(apply_changes(&cursor, received), number, "received symbols");
             memset(erased, 0, sizeof erased);
             erasure_count = 0;
 
         } else if (!strcmp(line, "erasures")) {
-            int count;
+            int count = 0;
             int position;
-            parse(&cursor, &count, 1, 10);
-            for (int i = 0; i < count && parse(&cursor, &position, 1, 10) == 1; i++) {
-                erased[position] = 1;
-                erasure_list[erasure_count++] = position;
+            int ok = parse(&cursor, &count, 1, 10) == 1;
+            for (int i = 0; ok && i < count; i++) {
+                ok = parse(&cursor, &position, 1, 10) == 1 && position >= 0 && position < TCR_RS_N;
+                if (ok) {
+                    erased[position] = 1;
+                    erasure_list[erasure_count++] = position;
+                }
             }
+            check(ok, number, "erasure positions");
 
         } else if (!strcmp(line, "syndromes")) {
             check(parse(&cursor, expected, TCR_RS_PARITY, 16) == TCR_RS_PARITY, number,
@@ -176,39 +214,59 @@ int main(int argc, char **argv)
             check(!memcmp(syndrome, expected, sizeof syndrome), number, "syndromes of a received word");
 
         } else if (!strcmp(line, "decoded")) {
-            int corrected;
-            parse(&cursor, &corrected, 1, 10);
-            check(parse(&cursor, decoded, TCR_RS_N, 16) == TCR_RS_N, number, "decoded length");
+            int corrected = 0;
+            check(parse(&cursor, &corrected, 1, 10) == 1, number, "galois result");
+            memcpy(decoded, received, sizeof decoded);
+            check(apply_changes(&cursor, decoded), number, "decoded symbols");
 
             int errors = 0;
             int erasures = 0;
             int changed = 0;
+            int changed_all = 0;
             for (int j = 0; j < TCR_RS_N; j++) {
                 erasures += erased[j];
                 errors += !erased[j] && received[j] != codeword[j];
                 changed += !erased[j] && received[j] != decoded[j];
+                changed_all += received[j] != decoded[j];
             }
+            int within = 2 * errors + erasures <= TCR_RS_PARITY;
+
+            /* galois's own result */
+            int galois_codeword = 0;
             if (corrected < 0) {
-                check(!memcmp(decoded, received, sizeof decoded), number, "failed word kept");
+                check(changed_all == 0, number, "galois failure keeps the received word");
             } else {
                 tcr_rs_syndromes(decoded, syndrome);
-                check(all_zero(syndrome, TCR_RS_PARITY), number, "syndromes of the decoding");
-                check(changed == corrected, number, "error count of the decoding");
+                galois_codeword = all_zero(syndrome, TCR_RS_PARITY);
+                if (galois_codeword)
+                    check(changed == corrected, number, "galois error count");
             }
-            if (2 * errors + erasures <= TCR_RS_PARITY)
+            if (within)
                 check(corrected == errors && !memcmp(decoded, codeword, sizeof decoded), number,
-                      "decoding within reach");
+                      "galois decoding within reach");
 
-            /* the model's decoder against galois */
+            /* The model's decoder against galois. A galois success whose word
+               has nonzero syndromes is a failure that galois did not notice,
+               so the model must fail there and keep the received word. */
             memcpy(ours, received, sizeof ours);
             int result = tcr_rs_decode(ours, erasure_list, erasure_count);
-            int changed_all = 0;
-            for (int j = 0; j < TCR_RS_N; j++)
-                changed_all += received[j] != decoded[j];
-            check((result < 0) == (corrected < 0), number, "model decoder fails where galois fails");
-            check(!memcmp(ours, decoded, sizeof ours), number, "model decoding equals galois");
-            if (corrected >= 0)
-                check(result == changed_all, number, "model count of changed symbols");
+            if (corrected >= 0 && !galois_codeword) {
+                check(!within, number, "galois word with nonzero syndromes within reach");
+                check(result < 0, number, "model fails where galois returns no codeword");
+                check(!memcmp(ours, received, sizeof ours), number, "model failure keeps the word");
+                classes[GALOIS_NOT_A_CODEWORD]++;
+            } else {
+                check((result < 0) == (corrected < 0), number, "model failure flag equals galois");
+                check(!memcmp(ours, decoded, sizeof ours), number, "model word equals galois");
+                if (corrected >= 0)
+                    check(result == changed_all, number, "model count of changed symbols");
+                if (within)
+                    classes[WITHIN_REACH]++;
+                else if (corrected < 0)
+                    classes[BOTH_FAILED]++;
+                else
+                    classes[SAME_MISCORRECTION]++;
+            }
             words++;
 
         } else {
@@ -218,8 +276,12 @@ int main(int argc, char **argv)
     fclose(file);
 
     check(codewords > 0 && words > 0, number, "vectors present");
+    for (int c = 0; c < GALOIS_NOT_A_CODEWORD; c++)
+        check(classes[c] > 0, number, "every built class of received word present");
     directed(codeword);
     printf("tcr_rs_check: %d codewords, %d received words\n", codewords, words);
+    for (int c = 0; c < CLASSES; c++)
+        printf("tcr_rs_check:   %3d %s\n", classes[c], class_name[c]);
     printf("tcr_rs_check: %d passed, %d failed\n", passed, failed);
     return failed != 0;
 }
