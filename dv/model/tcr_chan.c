@@ -20,6 +20,8 @@
 #define WORD_BITS 5
 #define FIELD_WORDS (BLOCKS * (BLOCK_WORDS + 1))
 #define FIELD_BITS (FIELD_WORDS * WORD_BITS)
+#define BLOCK_BITS ((BLOCK_WORDS + 1) * WORD_BITS)
+#define LEVEL_FLIPS 8
 #define MARK_BITS 24
 #define MARK_PATTERN 0xB6CD58u
 
@@ -47,6 +49,8 @@ struct sector {
     struct word_fault *faults;
     int fault_count;
     int fault_capacity;
+    int level_flip[LEVEL_FLIPS]; /* field bits whose written level is inverted */
+    int level_flip_count;
 };
 
 /* TRACK */
@@ -236,6 +240,12 @@ static void write_sector(const struct sector *s)
             }
         }
     }
+
+    /* after the parity words, so the flips are decision errors that no
+       parity word has seen */
+    out = track + s->first_bit + s->preamble_bits + MARK_BITS;
+    for (int f = 0; f < s->level_flip_count; f++)
+        out[s->level_flip[f]] ^= 1;
 }
 
 /* WRITER */
@@ -344,6 +354,49 @@ void tcr_chan_set_codeword(int sector, int index, int word)
     s->faults[f].index = index;
     s->faults[f].word = word & ((1 << WORD_BITS) - 1);
     write_sector(s);
+}
+
+void tcr_chan_flip_level(int sector, int bit)
+{
+    struct sector *s = sector_at(sector);
+    if (!s || bit < 0 || bit >= FIELD_BITS || s->level_flip_count == LEVEL_FLIPS)
+        return;
+    s->level_flip[s->level_flip_count++] = bit;
+    write_sector(s);
+}
+
+/* The flip must keep the MTR rule, so the detector reads it back as written,
+   and must leave the next block's first codeword valid but changed, so that
+   only the EDC of the block before can tell. */
+int tcr_chan_flip_block_end(int sector, int from_block)
+{
+    struct sector *s = sector_at(sector);
+    if (!s)
+        return -1;
+
+    const unsigned char *field = track + s->first_bit + s->preamble_bits + MARK_BITS;
+    for (int block = from_block < 0 ? 0 : from_block; block < BLOCKS - 1; block++) {
+        int last = block * BLOCK_BITS + BLOCK_BITS - 1;
+        int run = 0;
+        int longest = 0;
+        int word = 0;
+        int nibble;
+
+        /* NRZI of bits last - 4 to last + 5 after the flip */
+        for (int k = -4; k <= WORD_BITS; k++) {
+            int nrzi = (field[last + k] ^ (k == 0)) ^ (field[last + k - 1] ^ (k == 1));
+            run = nrzi ? run + 1 : 0;
+            longest = run > longest ? run : longest;
+            if (k > 0)
+                word = (word << 1) | nrzi;
+        }
+        if (longest > 2 || !tcr_code_decode(word, &nibble) ||
+            nibble == nibble_of(s, (block + 1) * BLOCK_WORDS))
+            continue;
+        tcr_chan_flip_level(sector, last);
+        return block;
+    }
+    return -1;
 }
 
 /* LANDMARKS AND CONTENT */

@@ -264,6 +264,19 @@ static void test_faults(void)
     int expected = tcr_code_edc_final(syndrome, levels) != 0;
     check(edc_failures == expected, "EDC failures after word faults %d, expected %d", edc_failures,
           expected);
+
+    /* A flipped last level fails its block and changes only the next block's
+       first symbol, which its own check does not see. */
+    tcr_chan_add_sector(512, 22);
+    int block = tcr_chan_flip_block_end(1, 100);
+    check(block >= 100 && block < BLOCKS - 1, "block with a flippable last level %d", block);
+    check(read_field(1, symbols, &invalid) == 1, "EDC failures after a block-end flip");
+    int differing = 0;
+    for (int p = 0; p < DATA_SYMBOLS; p++)
+        differing += symbols[p] != tcr_chan_disk_symbol(1, p) ? (p == 16 * (block + 1) ? 1 : 100) : 0;
+    check(differing == 1, "symbols changed by a block-end flip %d", differing);
+    check(mtr_violations(tcr_chan_sector_bit(1, 1), tcr_chan_sector_bit(1, 3)) == 0,
+          "MTR after a block-end flip");
 }
 
 /* CHANNEL */

@@ -35,6 +35,12 @@ int tcr_chan_add_sector(int preamble_bits, int data_seed);
 void tcr_chan_corrupt_symbol(int sector, int p, int xor_value); /* disk symbol p */
 void tcr_chan_corrupt_mark(int sector, int bits);               /* flip NRZI bits */
 void tcr_chan_set_codeword(int sector, int index, int word);    /* raw 5-bit word */
+void tcr_chan_flip_level(int sector, int bit);                  /* field bit, after the parity words */
+
+/* Flips the last level of the first block from from_block on whose flip keeps
+   the MTR rule and turns the next block's first codeword into another valid
+   one; returns the block, or -1 if none qualifies. */
+int tcr_chan_flip_block_end(int sector, int from_block);
 
 /* Fix the track: bit 0's centre lies at absolute ADC sample first_bit_sample.
    Absolute sample m is lane m mod 8 of ADC word m div 8. */
