@@ -852,12 +852,20 @@ in symbol order.
 
 Erasure marking follows these rules.
 
-- A codeword's reliability is the lowest reliability of its five bits. A
-  symbol's score is the lowest reliability of the codewords that carry any of
-  its bits (three codewords, because a symbol spans 2.5 nibbles).
-- A symbol is a candidate if its block failed the EDC check and its score is at
-  most ``ERASE_CFG.thr_edc``, or its score is at most ``ERASE_CFG.thr_low``, or
-  an invalid codeword carries any of its bits.
+- An NRZI bit is formed from two decisions, and its reliability is the lower
+  of their two reliabilities. For the field's first bit the earlier decision
+  is the mark's last one. A codeword's reliability is the lowest reliability
+  of its five NRZI bits. A symbol's score is the lowest reliability of the
+  codewords that carry any of its bits (three codewords, because a symbol
+  spans 2.5 nibbles).
+- A symbol is a candidate if an invalid codeword carries any of its bits, or
+  its score is at most ``ERASE_CFG.thr_low``, or its score is at most
+  ``ERASE_CFG.thr_edc`` and its block failed the EDC check. The first symbol
+  of block i (symbol 16i, i ≥ 1) is also a candidate if its score is at most
+  ``thr_edc`` and block i - 1 failed. A wrong decision on bit 204 of block
+  i - 1 fails that block and corrupts the first nibble of block i, whose own
+  check still passes. Block 0 takes no failure from the sector before it,
+  and a failure of block 214 marks nothing beyond its own symbols.
 - Each interleave keeps a list of at most ``ERASE_CFG.cap`` candidates (40 if
   the field is larger). Candidates are offered in symbol order. While the list
   is not full a candidate is appended. When it is full, a candidate replaces the
