@@ -62,7 +62,9 @@ module tcr_moddec
 
   // ALIGNMENT
   // Field lanes are contiguous, so the word is shifted down to its first field lane.
+  // An NRZI bit takes the lower reliability of the two decisions it is formed from.
   logic              prev_level_q;
+  rel_t              prev_rel_q;
   logic [ LANES-1:0] nrzi;
   logic [ LANES-1:0] field_lanes;
   rel_t [ LANES-1:0] field_rel;
@@ -78,8 +80,9 @@ module tcr_moddec
     for (int i = 1; i < LANES; i++) begin
       nrzi[i] = in.nrz[i] ^ in.nrz[i-1];
     end
-    for (int i = 0; i < LANES; i++) begin
-      field_rel[i] = field_lanes[i] ? in.rel[i] : '0;
+    field_rel[0] = field_lanes[0] ? lower(in.rel[0], prev_rel_q) : '0;
+    for (int i = 1; i < LANES; i++) begin
+      field_rel[i] = field_lanes[i] ? lower(in.rel[i], in.rel[i-1]) : '0;
     end
     low_lane   = '0;
     lane_count = '0;
@@ -102,6 +105,7 @@ module tcr_moddec
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       prev_level_q <= 1'b0;
+      prev_rel_q   <= '0;
       a1_valid     <= 1'b0;
       a1_first     <= 1'b0;
       a1_abort     <= 1'b0;
@@ -109,6 +113,7 @@ module tcr_moddec
     end else begin
       if (in.valid) begin
         prev_level_q <= in.nrz[LANES-1];
+        prev_rel_q   <= in.rel[LANES-1];
       end
       a1_valid <= in_field;
       a1_first <= in.valid && in.field_first && !in.field_abort;
@@ -349,16 +354,24 @@ module tcr_moddec
   logic [BLOCK_SYMS-1:0] hold_invalid_q;
   rel_t [BLOCK_SYMS-1:0] hold_score_q;
   logic                  hold_fail_q;
+  logic                  hold_after_fail_q;  // the block before the held one failed
+  logic                  last_fail_q;  // latest block checked in this sector failed
   logic [    HOLD_W-1:0] hold_count_q;
   logic [ SYM_IDX_W-1:0] sym_idx_q;
   logic                  release_sym;
+  logic                  release_first;
+  logic                  release_edc;
   rel_t                  release_score;
   logic                  release_cand;
 
+  // A wrong last bit of a failed block also corrupts the next block's first
+  // nibble, which that block's own check cannot see.
   assign release_sym = hold_count_q != '0;
+  assign release_first = hold_count_q == HOLD_W'(BLOCK_SYMS);
+  assign release_edc = hold_fail_q || (hold_after_fail_q && release_first);
   assign release_score = hold_score_q[BLOCK_SYMS-1];
   assign release_cand  = hold_invalid_q[BLOCK_SYMS-1] || release_score <= thr_low_q
-      || (hold_fail_q && release_score <= thr_edc_q);
+      || (release_edc && release_score <= thr_edc_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -376,6 +389,18 @@ module tcr_moddec
       if (release_sym) begin
         sym_idx_q <= (sym_idx_q == LAST_SYM) ? '0 : sym_idx_q + 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_fail_q       <= 1'b0;
+      hold_after_fail_q <= 1'b0;
+    end else if (c2_first || c2_abort) begin
+      last_fail_q <= 1'b0;
+    end else if (load) begin
+      last_fail_q       <= load_fail;
+      hold_after_fail_q <= last_fail_q;
     end
   end
 

@@ -11,6 +11,7 @@ module tcr_moddec_chk
     input logic [       $clog2(CW_W+LANES)-1:0]                                acc_count_q,
     input logic [$clog2(EDC_BLOCK_WORDS+1)-1:0]                                cw_idx_q,
     input logic                                                                load,
+    input logic                                                                load_fail,
     input logic [     $clog2(BLOCK_SYMS+1)-1:0]                                hold_count_q,
     input logic                                                                sym_valid,
     input logic [                SYM_IDX_W-1:0]                                sym_index,
@@ -21,11 +22,13 @@ module tcr_moddec_chk
     input logic [              INTERLEAVES-1:0][ERASE_CNT_W-1:0]               erase_count,
     input logic [              INTERLEAVES-1:0][  ERASE_MAX-1:0][RS_POS_W-1:0] erase_pos,
     input logic [              ERASE_CNT_W-1:0]                                cap,
+    input logic [                    REL_W-1:0]                                thr_edc,
     input logic                                                                list_clear
 );
 
   localparam int unsigned DONE_LIMIT = 40;
   localparam int unsigned IL_W = $clog2(INTERLEAVES);
+  localparam int unsigned BLOCK_SYM_W = $clog2(BLOCK_SYMS);
   localparam int unsigned SPACING = INTERLEAVES - 1;  // idle cycles of a list after an offer
 
   // SECTOR TRACKING
@@ -98,6 +101,32 @@ module tcr_moddec_chk
   abort_follows :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_abort |-> ##[1:4] sector_abort)
   else $error("field abort without sector abort");
+
+  // BLOCK BOUNDARY CANDIDATES
+  // EDC results of the block being released and of the one before it.
+  logic block_fail_q;
+  logic before_fail_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || (in_valid && in_first)) begin
+      block_fail_q  <= 1'b0;
+      before_fail_q <= 1'b0;
+    end else if (load) begin
+      block_fail_q  <= load_fail;
+      before_fail_q <= block_fail_q;
+    end
+  end
+
+  first_after_failure_candidate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sym_valid && sym_index[BLOCK_SYM_W-1:0] == '0 && sym_index != '0 && before_fail_q
+      && sym_score <= thr_edc |-> sym_cand)
+  else $error("symbol %0d after a failed block is no candidate", $sampled(sym_index));
+
+  failed_block_candidate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sym_valid && block_fail_q && sym_score <= thr_edc |-> sym_cand)
+  else $error("symbol %0d of a failed block is no candidate", $sampled(sym_index));
 
   // OFFERED SYMBOLS
   // Score and candidate flag of every symbol of the current sector, as offered.
@@ -284,6 +313,7 @@ bind tcr_moddec tcr_moddec_chk u_moddec_chk (
     .acc_count_q (acc_count_q),
     .cw_idx_q    (cw_idx_q),
     .load        (load),
+    .load_fail   (load_fail),
     .hold_count_q(hold_count_q),
     .sym_valid   (out.sym_valid),
     .sym_index   (out.sym_index),
@@ -294,5 +324,6 @@ bind tcr_moddec tcr_moddec_chk u_moddec_chk (
     .erase_count (out.erase_count),
     .erase_pos   (out.erase_pos),
     .cap         (cap_q),
+    .thr_edc     (thr_edc_q),
     .list_clear  (list_clear)
 );

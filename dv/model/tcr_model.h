@@ -92,6 +92,10 @@ int tcr_twin_seq(void);
 int tcr_twin_erasure_count(int interleave);
 int tcr_twin_erasure_index(int interleave, int entry);
 int tcr_twin_interleave_fail(int interleave); /* 1 if the interleave failed */
+/* EDC result of block 0 to 214 (1 failed) and disk symbol p as decoded before
+   the RS decoder, of the oldest sector; -1 out of range. */
+int tcr_twin_edc_failed(int block);
+int tcr_twin_received_symbol(int p);
 /* ERASE_CFG of the oldest sector, as it stood when the sector's evt_sync_found
    was high (a write completing in that cycle is not seen). */
 int tcr_twin_erase_cfg(void);

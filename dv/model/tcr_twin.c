@@ -217,7 +217,7 @@ void twin_on_sector_end(twin_read_t *read, int64_t last_bit)
         twin_on_internal_error("sector framed before its evt_sync_found");
     sample_erase_cfg(s);
     twin_decode_field(read->sync.field, read->sync.field_reliability, read->sync.mark_level,
-                      s->erase_cfg, s->result);
+                      read->sync.mark_reliability, s->erase_cfg, s->result);
     s->last_tap_cycle = twin_stream_bit_cycle(read, last_bit);
     s->frame_state = SECTOR_FRAMED;
     twin.events[EVT_SECTOR_END]++;
@@ -491,6 +491,22 @@ int tcr_twin_erasure_index(int interleave, int entry)
         entry >= s->result->list_count[interleave])
         return -1;
     return s->result->list[interleave][entry];
+}
+
+int tcr_twin_edc_failed(int block)
+{
+    twin_sector_t *s = head();
+    if (!s || !s->result || block < 0 || block >= TWIN_EDC_BLOCKS)
+        return -1;
+    return s->result->edc_failed[block];
+}
+
+int tcr_twin_received_symbol(int p)
+{
+    twin_sector_t *s = head();
+    if (!s || !s->result || p < 0 || p >= TWIN_SYMBOLS)
+        return -1;
+    return s->result->received[p];
 }
 
 int tcr_twin_interleave_fail(int interleave)

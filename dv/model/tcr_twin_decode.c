@@ -18,16 +18,17 @@
 
 typedef struct {
     unsigned char nibble[NIBBLES];
-    unsigned char reliability[NIBBLES]; /* lowest of the codeword's five bits */
+    unsigned char reliability[NIBBLES]; /* lowest of the codeword's five NRZI bits */
     unsigned char invalid[NIBBLES];
     unsigned char edc_failed[BLOCKS];
 } codewords_t;
 
 /* MODULATION DECODER */
 static void decode_codewords(const unsigned char *field, const unsigned char *reliability,
-                             int mark_level, codewords_t *out)
+                             int mark_level, int mark_reliability, codewords_t *out)
 {
     int previous = mark_level;
+    int previous_reliability = mark_reliability;
     int position = 0;
     int count = 0;
 
@@ -46,7 +47,10 @@ static void decode_codewords(const unsigned char *field, const unsigned char *re
                     levels = (levels << 1) | level;
                 if (reliability[position] < lowest)
                     lowest = reliability[position];
+                if (previous_reliability < lowest)
+                    lowest = previous_reliability;
                 previous = level;
+                previous_reliability = reliability[position];
                 position++;
             }
             if (w < BLOCK_WORDS) {
@@ -122,8 +126,11 @@ static void mark_erasures(const codewords_t *words, uint32_t erase_cfg, erasure_
                 score = words->reliability[v];
             invalid |= words->invalid[v];
         }
-        int candidate = (words->edc_failed[p / BLOCK_SYMBOLS] && score <= thr_edc) ||
-                        score <= thr_low || invalid;
+        /* a wrong last bit of a failed block corrupts the next block's first nibble */
+        int block = p / BLOCK_SYMBOLS;
+        int first_after_failure = p % BLOCK_SYMBOLS == 0 && block > 0 && words->edc_failed[block - 1];
+        int candidate = invalid || score <= thr_low ||
+                        ((words->edc_failed[block] || first_after_failure) && score <= thr_edc);
         if (candidate)
             offer(&list[p % TWIN_INTERLEAVES], cap, p / TWIN_INTERLEAVES, score);
     }
@@ -131,7 +138,7 @@ static void mark_erasures(const codewords_t *words, uint32_t erase_cfg, erasure_
 
 /* RS DECODER AND CRC */
 void twin_decode_field(const unsigned char *field, const unsigned char *reliability, int mark_level,
-                       uint32_t erase_cfg, twin_result_t *result)
+                       int mark_reliability, uint32_t erase_cfg, twin_result_t *result)
 {
     static codewords_t words;
     static int symbol[SYMBOLS];
@@ -140,11 +147,15 @@ void twin_decode_field(const unsigned char *field, const unsigned char *reliabil
 
     memset(result, 0, sizeof *result);
     result->erase_cfg = erase_cfg;
-    decode_codewords(field, reliability, mark_level, &words);
-    for (int b = 0; b < BLOCKS; b++)
+    decode_codewords(field, reliability, mark_level, mark_reliability, &words);
+    for (int b = 0; b < BLOCKS; b++) {
+        result->edc_failed[b] = words.edc_failed[b];
         result->edc_failures += words.edc_failed[b];
-    for (int p = 0; p < SYMBOLS; p++)
+    }
+    for (int p = 0; p < SYMBOLS; p++) {
         symbol[p] = symbol_at(words.nibble, p);
+        result->received[p] = (short)symbol[p];
+    }
     mark_erasures(&words, erase_cfg, list);
 
     for (int i = 0; i < TWIN_INTERLEAVES; i++) {

@@ -50,6 +50,7 @@ typedef struct {
     int noisy;
     int candidates[4];     /* invalid-codeword candidates per interleave, ascending */
     short candidate[4][64];
+    int boundary_symbol;   /* first symbol after a failed block, -1 if none */
     int list_count[4];     /* lists from the bench's own detector run */
     short list[4][40];
     unsigned char user[TWIN_USER_BYTES];
@@ -398,13 +399,14 @@ static void expect_lists(expected_t *e)
             int lowest = 15;
             for (int b = 0; b < 5; b++) {
                 int n = 205 * block + 5 * w + b;
+                int nrzi_rel = rel[n] < rel[n - 1] ? rel[n] : rel[n - 1];
                 word = (word << 1) | (bit[n] ^ previous);
                 previous = bit[n];
                 if (w < 40)
                     syndrome = tcr_code_edc_step(syndrome, bit[n]);
                 else
                     levels = (levels << 1) | bit[n];
-                lowest = rel[n] < lowest ? rel[n] : lowest;
+                lowest = nrzi_rel < lowest ? nrzi_rel : lowest;
             }
             if (w < 40) {
                 int value;
@@ -422,7 +424,8 @@ static void expect_lists(expected_t *e)
             score[p] = nibble_score[v] < score[p] ? nibble_score[v] : score[p];
             invalid |= nibble_invalid[v];
         }
-        candidate[p] = (edc_failed[p / 16] && score[p] <= thr_edc) || score[p] <= thr_low || invalid;
+        int failed = edc_failed[p / 16] || (p % 16 == 0 && p > 0 && edc_failed[p / 16 - 1]);
+        candidate[p] = (failed && score[p] <= thr_edc) || score[p] <= thr_low || invalid;
     }
 
     e->erasures = 0;
@@ -473,6 +476,13 @@ static void check_lists(const expected_t *e)
         if (!e->noisy && e->erase_cfg == TCR_ERASE_CFG_RESET)
             check(found == e->candidates[i], "invalid codewords on the erasure list", found,
                   e->candidates[i]);
+    }
+    if (e->boundary_symbol >= 0) {
+        int listed = 0;
+        int i = e->boundary_symbol % INTERLEAVES;
+        for (int n = 0; n < tcr_twin_erasure_count(i); n++)
+            listed |= tcr_twin_erasure_index(i, n) == e->boundary_symbol / INTERLEAVES;
+        check(listed, "first symbol after a failed block on the erasure list", listed, 1);
     }
     check(ordered, "erasure list order", 0, 1);
     check(differing == 0, "erasure list entries differing from the bench", differing, 0);
@@ -574,6 +584,7 @@ typedef struct {
     int errors;     /* 20 symbol errors per interleave in sector 0, 21 in interleave 2 of sector 1 */
     int erasures;   /* 40 invalid codewords in interleave 3 of sector 0, in interleave 0 of sector 1 */
     int capped;     /* ERASE_CFG cap 8 against 12 invalid codewords in interleave 1 */
+    int boundary;   /* sector 0 gets a flipped last level of a block */
     int erase_cfg;  /* ERASE_CFG of the read, 0 for its reset value */
     double snr;     /* 0 for no noise */
 } plan_t;
@@ -584,6 +595,7 @@ typedef struct {
     int received[SYMBOLS]; /* as the detector reads it back */
     int fails[INTERLEAVES];
     int miscorrects;       /* interleave 0 decodes to a wrong word */
+    int boundary_symbol;
     int candidates[INTERLEAVES];
     short candidate[INTERLEAVES][64];
 } fault_t;
@@ -660,6 +672,16 @@ static void apply_faults(const plan_t *plan, fault_t *fault)
         for (int n = 0; n < 12; n++)
             invalid_word(&fault[0], 0, 4 * (60 * n + 30) + 1);
     }
+
+    fault[0].boundary_symbol = fault[1].boundary_symbol = -1;
+    if (plan->boundary) {
+        int block = tcr_chan_flip_block_end(0, 50);
+        check(block >= 50, "block with a flippable last level", block, 50);
+        if (block >= 50) {
+            fault[0].boundary_symbol = 16 * (block + 1);
+            fault[0].received[16 * (block + 1)] ^= 1;
+        }
+    }
 }
 
 static void expect_sector(expected_t *e, const fault_t *f)
@@ -668,6 +690,7 @@ static void expect_sector(expected_t *e, const fault_t *f)
 
     e->corrected = 0;
     e->fail = f->miscorrects;
+    e->boundary_symbol = f->boundary_symbol;
     memcpy(e->candidates, f->candidates, sizeof e->candidates);
     memcpy(e->candidate, f->candidate, sizeof e->candidate);
     memset(e->user, 0, sizeof e->user);
@@ -765,6 +788,7 @@ static void run_read(const uint32_t *part, const plan_t *plan)
         } else {
             e->fail = 0;
             e->corrected = 0;
+            e->boundary_symbol = -1;
             memset(e->candidates, 0, sizeof e->candidates);
             memset(e->care, 1, sizeof e->care);
             for (int i = 0; i < TWIN_USER_BYTES; i++)
@@ -821,6 +845,7 @@ static int run_suite(uint32_t *part, const char *source, int mtr_detector)
     static const plan_t erasures = {.sectors = 2, .seed = 15, .erasures = 1};
     static const plan_t capped = {.sectors = 1, .seed = 16, .capped = 1};
     static const plan_t every_symbol = {.sectors = 1, .seed = 18, .erase_cfg = 0x28F6};
+    static const plan_t block_boundary = {.sectors = 2, .seed = 19, .boundary = 1, .erase_cfg = 0x282F};
     const plan_t noisy = {.sectors = 4, .seed = 17, .snr = noisy_snr};
 
     memset(&bench, 0, sizeof bench);
@@ -892,11 +917,13 @@ static int run_suite(uint32_t *part, const char *source, int mtr_detector)
     apb(TCR_ZONE_VALID, bench.zone_valid);
     run_read(part, &after_reset);
     expect_counts("two back-to-back sectors after a reset", (const int[]){2, 0, 2, 0, 0, 0});
+    run_read(part, &block_boundary);
+    expect_counts("decision error on a block's last bit", (const int[]){4, 0, 4, 0, 0, 0});
 
     if (noisy_snr > 0.0) {
         printf("four sectors at %g dB:\n", noisy_snr);
         run_read(part, &noisy);
-        expect_counts("sectors with noise", (const int[]){6, 0, 6, 0, 0, 0});
+        expect_counts("sectors with noise", (const int[]){8, 0, 8, 0, 0, 0});
     }
 
     check(tcr_twin_debug_count(0) == 0, "pslverr mismatches", tcr_twin_debug_count(0), 0);

@@ -80,6 +80,7 @@ static int search_word(twin_read_t *read, int64_t first, int64_t word_last, int 
         sync->data_first = best + 1;
         sync->data_last = best + TWIN_FIELD_BITS;
         sync->mark_level = read->decision[RING(best)];
+        sync->mark_reliability = read->reliability[RING(best)];
         sync->state = SYNC_DATA;
         twin_stream_mark(read, sync->data_first);
         twin_on_mark(read, sync->data_first);

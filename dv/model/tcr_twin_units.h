@@ -102,6 +102,7 @@ typedef struct {
     int64_t data_first;
     int64_t data_last;
     int mark_level;
+    int mark_reliability;
     uint32_t nrzi;   /* NRZI of the latest 24 decisions, latest in bit 0 */
     uint32_t levels; /* the latest 24 decisions, latest in bit 0 */
     unsigned qual_len;
@@ -268,6 +269,8 @@ void twin_on_internal_error(const char *what);
 /* MODULATION DECODER, ERASURE MARKER AND RS DECODER */
 #define TWIN_INTERLEAVES 4
 #define TWIN_ERASE_MAX 40
+#define TWIN_EDC_BLOCKS 215
+#define TWIN_SYMBOLS 3440
 
 typedef struct {
     unsigned char bytes[TWIN_USER_BYTES];
@@ -280,10 +283,12 @@ typedef struct {
     int interleave_fail[TWIN_INTERLEAVES];
     int corrected_on_list; /* changed symbols that were on a list */
     int edc_failures;
+    unsigned char edc_failed[TWIN_EDC_BLOCKS];
+    short received[TWIN_SYMBOLS]; /* symbols as decoded, before the RS decoder */
 } twin_result_t;
 
 void twin_decode_field(const unsigned char *field, const unsigned char *reliability, int mark_level,
-                       uint32_t erase_cfg, twin_result_t *result);
+                       int mark_reliability, uint32_t erase_cfg, twin_result_t *result);
 
 /* Result of the oldest predicted sector, NULL if none. */
 const twin_result_t *twin_head_result(void);
