@@ -297,6 +297,17 @@ Tests
        cycle and in a back-to-back request cycle is taken by the next
        snapshot only, which the twin shows at 26 dB with versions of the
        zone that differ in ``eq_dc``.
+   * - s8_block_boundary
+     - The written level of bit 204 of a block j is flipped, at a block
+       chosen so that the MTR rule holds and the next block's first codeword
+       is another valid word. The twin must show that block j failed, block
+       j + 1 passed and only nibble 40(j + 1) was decoded wrong, so the test
+       fails if it stops reaching the boundary case. The read is made with
+       ``thr_edc`` at 15, where index 4(j + 1) must be on interleave 0's
+       list, and with the reset ``ERASE_CFG``. In both, the lists handed to
+       the RS decoder (probed at ``sector_done``) must equal the twin's entry
+       by entry, and the sector must be delivered with the written data and
+       at least one corrected symbol.
 
 A counter is updated at the end of the cycle in which its ``tlast`` beat is
 accepted or its event pulses, so its new value is read from the next cycle
@@ -374,7 +385,7 @@ Limits
   A ``ZONE_COMMIT`` write completing in the read start's request cycle, or
   one cycle later, must not reach that sector's snapshot, and the twin
   decodes it with the old zone version. The design's ``sts_erasures``
-  differs from the twin's (8 against 10), while a commit completing one
+  differs from the twin's (10 against 12), while a commit completing one
   cycle before the request gives a match.
 - Reads start a few bits into the first preamble. A read that starts in the
   gap can have its 2T detection straddle the preamble's start, and the

@@ -27,6 +27,16 @@ Faults are applied to a stored sector, which is then written again:
 - A word fault replaces a field word (0 to 8,814, block i's parity word at
   41i + 40). Parity words that are not replaced are chosen from the written
   levels, so only a replaced parity word can fail an EDC check.
+- A level fault inverts the written level of a field bit after the parity
+  words are chosen, so it acts as a decision error that no parity word has
+  seen. The block-end form picks the first block, from a given one on, whose
+  last bit can be inverted with the MTR rule kept and with the next block's
+  first codeword turned into another valid one.
+
+A gap is random, so the levels right after a data field can break the MTR
+rule across the boundary. The detector then decides the field's last bit
+wrong on some tracks, which fails block 214 without touching its data (seen in
+``s8_block_boundary``, where the twin agrees).
 
 The read-back signal adds ±1/(1 + (2(t − b)/density)²) for a transition into
 bit b, with t in bit periods. Transitions more than 64 bits away are left out.
@@ -143,8 +153,8 @@ first-beat cycle. Slot ownership is decided at the port-visible
 
 ``make model-test`` runs the writer self-test, the twin self-test on every zone
 case file (single and back-to-back sectors, a zone switch, symbol errors,
-aborts at the exact boundary, an invalid zone, a dropped sector, mark errors and
-a reset), and the RS check.
+aborts at the exact boundary, an invalid zone, a dropped sector, mark errors, a
+reset and a decision error on a block's last bit), and the RS check.
 
 Timing and equalizer loops
 --------------------------

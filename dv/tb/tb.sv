@@ -73,6 +73,29 @@ module tb;
       .pslverr           (pslverr)
   );
 
+  // ERASURE LISTS AT THE HANDOFF
+  // Probed inside the design, so that a test can compare them entry by entry
+  // with the twin's. Kept only while a test asks for them.
+  typedef struct {
+    int count[tcr_pkg::INTERLEAVES];
+    int index[tcr_pkg::INTERLEAVES][tcr_pkg::ERASE_MAX];
+  } handoff_t;
+
+  bit keep_handoffs = 1'b0;
+  handoff_t handoffs[$];
+
+  always @(posedge clk) begin
+    if (keep_handoffs && rst_n === 1'b1 && u_dut.sym_bus.sector_done === 1'b1) begin
+      handoff_t lists;
+      for (int i = 0; i < tcr_pkg::INTERLEAVES; i++) begin
+        lists.count[i] = int'(u_dut.sym_bus.erase_count[i]);
+        for (int e = 0; e < tcr_pkg::ERASE_MAX; e++)
+          lists.index[i][e] = int'(u_dut.sym_bus.erase_pos[i][e]);
+      end
+      handoffs.push_back(lists);
+    end
+  end
+
   // RUN CONTROL
   string test_name = "single_sector";
   string case_dir = "dv/tests/cases";

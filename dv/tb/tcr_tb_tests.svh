@@ -33,6 +33,7 @@
         "corner_overrun": return 40_000;
         "full_rate_b2b": return 60_000;
         "counter_races": return 80_000;
+        "s8_block_boundary": return 30_000;
         default: return 20_000;
       endcase
     endfunction
@@ -1606,6 +1607,84 @@
       expect_delivered(8);
     endtask
 
+    // The twin must show the case itself: block j failed, block j + 1 passed,
+    // and of all symbols only the first nibble of block j + 1 was decoded wrong.
+    function automatic void check_boundary_case(int sector, int block);
+      int boundary = 16 * (block + 1);
+      int wrong = 0;
+      if (tcr_twin_edc_failed(block) != 1 || tcr_twin_edc_failed(block + 1) != 0)
+        fail($sformatf("twin: EDC of blocks %0d and %0d gives %0d %0d, expected 1 0", block, block + 1,
+                       tcr_twin_edc_failed(block), tcr_twin_edc_failed(block + 1)));
+      for (int p = 0; p < 3440; p++) begin
+        int difference = tcr_twin_received_symbol(p) ^ tcr_chan_disk_symbol(sector, p);
+        if (p == boundary ? difference == 0 || (difference & ~'h3C0) != 0 : difference != 0) wrong++;
+      end
+      if (wrong != 0)
+        fail($sformatf("twin: %0d symbols decoded other than with only nibble %0d wrong", wrong, 40 * (block + 1)));
+    endfunction
+
+    // DECISION ERROR ON A BLOCK'S LAST BIT
+    // The written level of bit 204 of a block is flipped, at a block where the
+    // track keeps the MTR rule. That block fails its EDC check with correct
+    // codewords, and the next block passes with a wrong first nibble. With
+    // thr_edc at 15 the next block's first symbol must be on interleave 0's
+    // list, and with the reset ERASE_CFG the lists must still equal the twin's.
+    task automatic test_s8_block_boundary();
+      logic [31:0] settings[2] = '{32'h282F, ERASE_CFG_RESET};
+      bring_up();
+      mark_start();
+      keep_handoffs = 1'b1;
+      foreach (settings[i]) begin
+        int seq;
+        int block;
+        longint give_up;
+        step = $sformatf("last bit of a block flipped, ERASE_CFG 0x%04x", settings[i]);
+        reg_write(REG_ERASE_CFG, settings[i]);
+        lay_sectors(1);
+        block = tcr_chan_flip_block_end(laid[0], rng.range(0, 200));
+        if (block < 0) begin
+          fail("no block whose last level can be flipped");
+          continue;
+        end
+        $display("cycle %0d: level of bit 204 of block %0d flipped, symbol %0d corrupted", cycle, block,
+                 16 * (block + 1));
+        handoffs.delete();
+        begin_read(laid[0], 0, phase_q);
+        seq = seq_now();
+        expect_sector(laid[0], seq);
+        schedule_fall(data_end_cycle(current_read, laid[0]) + 16);
+        wait_prediction(seq);
+        check_boundary_case(laid[0], block);
+        give_up = cycle + 2000;
+        while (handoffs.size() == 0 && cycle < give_up) @(posedge clk);
+        if (handoffs.size() != 1) begin
+          fail($sformatf("%0d erasure list handoffs seen, expected 1", handoffs.size()));
+          continue;
+        end
+        if (settings[i][3:0] == 4'hF && !erasure_listed(0, 4 * (block + 1)))
+          fail($sformatf("twin: index %0d not on interleave 0's list", 4 * (block + 1)));
+        if (tcr_twin_fail() != 0) fail("twin predicts a failure");
+        for (int interleave = 0; interleave < 4; interleave++) begin
+          int count = handoffs[0].count[interleave];
+          if (count != tcr_twin_erasure_count(interleave))
+            fail($sformatf("interleave %0d: %0d erasures handed off, twin %0d", interleave, count,
+                           tcr_twin_erasure_count(interleave)));
+          for (int entry = 0; entry < count && entry < 40; entry++)
+            if (!erasure_listed(interleave, handoffs[0].index[interleave][entry]))
+              fail($sformatf("interleave %0d: index %0d handed off, not on the twin's list", interleave,
+                             handoffs[0].index[interleave][entry]));
+        end
+        $display("cycle %0d: lists of %0d %0d %0d %0d erasures equal the twin's", cycle, handoffs[0].count[0],
+                 handoffs[0].count[1], handoffs[0].count[2], handoffs[0].count[3]);
+        drain();
+        if (delivered[$].fail || delivered[$].corrected == 0)
+          fail($sformatf("sts_fail %0d, sts_corrected %0d", delivered[$].fail, delivered[$].corrected));
+      end
+      keep_handoffs = 1'b0;
+      reg_write(REG_ERASE_CFG, ERASE_CFG_RESET);
+      expect_delivered(2);
+    endtask
+
     task automatic run_test();
       case (test_name)
         "single_sector": test_single_sector();
@@ -1641,6 +1720,7 @@
         "corner_overrun": test_corner_overrun();
         "full_rate_b2b": test_full_rate_b2b();
         "counter_races": test_counter_races();
+        "s8_block_boundary": test_s8_block_boundary();
         default: $fatal(1, "unknown test %s", test_name);
       endcase
     endtask
