@@ -153,6 +153,26 @@ it yet.
        codewords are all correct, while the next block passes with a wrong
        first nibble (the NRZI of its first bit is wrong)
      - low
-     - None yet. The erasure marker could flag the next block's first symbol
-       when a block fails
-     - Not covered
+     - An NRZI bit takes the lower reliability of its two decisions, the
+       mark's last one for the field's first bit, so the next block's first
+       symbol scores the wrong decision. That symbol is a candidate at
+       ``thr_edc`` when the block before it failed. The flag of the previous
+       block is kept at each load of the hold buffer, so release order, list
+       insertion rate, handoff and L are unchanged. Checking the boundary bit
+       in the EDC instead was rejected, because it changes the parity words
+       and the S7 detection figures
+     - ``s8_block_boundary``, the twin self-test's block-boundary read, and
+       the moddec checker's boundary candidate assertion
+   * - S8-a
+     - The directed test's flip of bit 204 writes three transitions in a row
+       for 99 of the 256 pairs of parity word and next codeword (parity
+       word 00010 then 00001 gives 00011 10001). The detector cannot return
+       that sequence, the error may move into block j + 1, which then fails
+       on its own, and the test passes without the boundary case while the
+       twin still agrees
+     - low
+     - The writer flips only a block whose flipped track keeps the MTR rule
+       and whose next codeword stays valid. The test checks in the twin that
+       block j failed, block j + 1 passed and only nibble 40(j + 1) was
+       decoded wrong
+     - ``s8_block_boundary``, the writer self-test's block-end flip

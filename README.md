@@ -84,8 +84,8 @@ The tools behind each step are listed in `tools/README.rst`.
   spends the freed time on area and other paths fall below zero. A synthesis
   margin is not set up yet. Placement and routing are not run.
 - `counter_races` seed 3 fails: with a commit completing in the read start's
-  snapshot request cycle, the first sector reports 8 erasures where the model
-  predicts 10, so either the commit reached that snapshot or the loops differ.
+  snapshot request cycle, the first sector reports 10 erasures where the model
+  predicts 12, so either the commit reached that snapshot or the loops differ.
 - Mutants M18 and M19 are waived as equivalent (an extra loop iteration that
   writes past an array's end); neither was proved by a tool.
 
@@ -97,10 +97,9 @@ The tools behind each step are listed in `tools/README.rst`.
   timing errors still due at the read's end are handled differently.
 - The ADC word at which a freeze of the equalizer loops written during a read
   takes hold is not specified; only freezes set between reads are checked.
-- A decision error on the last bit of an EDC block fails that block while the
-  next block passes with a wrong first nibble (design review S8).
 - The EDC check misses about 4% of the detector's error events at BER 1e-3,
   for example four errors spaced three bits apart.
-- Erasure list contents are compared with the model only through the status
-  and the corrected data, not entry by entry at the decoder.
+- Erasure list contents are compared with the model entry by entry only in
+  `s8_block_boundary`. Elsewhere they are compared through the status and the
+  corrected data.
 - Coverage, formal proofs and layout are not run yet.
