@@ -397,6 +397,17 @@ Tests
        read must equal the twin's. The output saturates and LMS takes taps to
        their upper limit, but the gain and DC accumulators stay inside their
        ranges.
+   * - s8_block_boundary
+     - The written level of bit 204 of a block j is flipped, at a block
+       chosen so that the MTR rule holds and the next block's first codeword
+       is another valid word. The twin must show that block j failed, block
+       j + 1 passed and only nibble 40(j + 1) was decoded wrong, so the test
+       fails if it stops reaching the boundary case. The read is made with
+       ``thr_edc`` at 15, where index 4(j + 1) must be on interleave 0's
+       list, and with the reset ``ERASE_CFG``. In both, the lists handed to
+       the RS decoder (probed at ``sector_done``) must equal the twin's entry
+       by entry, and the sector must be delivered with the written data and
+       at least one corrected symbol.
 
 The fail and erase tests read their sectors under one gate with ready high.
 Every sector must start exactly at c(k_last) + L with ``sts_fail`` as the
@@ -601,6 +612,8 @@ Limits
   after the third sector's c(k_last). The specification allows at most one
   error in an ADC word. Both runs start at phase 0x9cc0a5, and the design's
   outputs match the twin in both.
+  differs from the twin's (10 against 12), while a commit completing one
+  cycle before the request gives a match.
 - Reads start a few bits into the first preamble. A read that starts in the
   gap can have its 2T detection straddle the preamble's start, and the
   sync target measures that case separately.

@@ -33,6 +33,16 @@ Faults are applied to a stored sector, which is then written again:
 - A noise burst adds Gaussian noise of a given level to the samples of a
   range of track bits. It is drawn apart from the channel noise, so the rest
   of the track is unchanged.
+- A level fault inverts the written level of a field bit after the parity
+  words are chosen, so it acts as a decision error that no parity word has
+  seen. The block-end form picks the first block, from a given one on, whose
+  last bit can be inverted with the MTR rule kept and with the next block's
+  first codeword turned into another valid one.
+
+A gap is random, so the levels right after a data field can break the MTR
+rule across the boundary. The detector then decides the field's last bit
+wrong on some tracks, which fails block 214 without touching its data (seen in
+``s8_block_boundary``, where the twin agrees).
 
 The read-back signal adds ±1/(1 + (2(t − b)/density)²) for a transition into
 bit b, with t in bit periods. Transitions more than 64 bits away are left out.
@@ -49,10 +59,47 @@ Reed-Solomon cross-check
 ------------------------
 
 scripts/gen_rs_vectors.py writes dv/tests/cases/rs_vectors.txt with galois
-0.4.11: the generator, random codewords, and received words with erasures,
-syndromes and galois's decoding. galois does not accept RS(860, 820), so the
-script uses its RS(1023, 983) shortened to 820 data symbols, the same code.
-dv/model/tcr_rs_check.c checks the C encoder and syndromes against the file.
+0.4.11 (``make rs-vectors`` installs it in a virtual environment under the
+build folder). galois does not accept RS(860, 820), so the script uses its
+RS(1023, 983) shortened to 820 data symbols, the same code. The file holds the
+generator, 16 codewords and 212 received words, each with its codeword, its
+erasures, its syndromes and galois's decoding:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - (errors, erasures)
+     - Words
+   * - Within reach
+     - (0, 0), (1, 0), (5, 0), (12, 0), (0, 1), (0, 20), (3, 7), (8, 15),
+       (12, 14)
+     - 62
+   * - 2e + s = 40 exactly
+     - (20, 0), (0, 40), (1, 38), (5, 30), (10, 20), (15, 10), (19, 2)
+     - 68
+   * - Beyond reach, random
+     - (21, 0), (20, 1), (1, 39), (2, 37), (10, 21), (15, 11), (0, 41),
+       (30, 0), (40, 0), (25, 20)
+     - 70
+   * - Beyond reach, within reach of another codeword
+     - 21 errors, or 11 errors and 20 erasures, against a codeword that
+       differs by a shifted generator
+     - 12
+
+dv/model/tcr_rs_check.c (run by ``make model-test``) checks the C encoder and
+syndromes on every word, and runs the C decoder on every received word. The
+decoder's failure flag and output word must equal galois's result, and its
+count of changed symbols must equal the symbols galois changed. Within reach
+both must return the written codeword.
+
+galois reports success on 8 words of the (1, 39) class with a word whose
+syndromes are not zero, having filled the erasures and left the error in
+place. We take such a result as a failure that galois did not notice, so the
+check requires the C decoder to fail there and keep the received word, and
+counts the case apart. A galois success with a valid codeword other than the
+written one (the 12 built words) must be matched exactly, because a
+bounded-distance decoder has only one answer within reach.
 
 Zone case files
 ---------------
@@ -112,8 +159,8 @@ first-beat cycle. Slot ownership is decided at the port-visible
 
 ``make model-test`` runs the writer self-test, the twin self-test on every zone
 case file (single and back-to-back sectors, a zone switch, symbol errors,
-aborts at the exact boundary, an invalid zone, a dropped sector, mark errors and
-a reset), and the RS check.
+aborts at the exact boundary, an invalid zone, a dropped sector, mark errors, a
+reset and a decision error on a block's last bit), and the RS check.
 
 Timing and equalizer loops
 --------------------------

@@ -44,6 +44,12 @@ void tcr_chan_fail_edc(int sector, int block);
 /* Gaussian noise of sigma ADC LSBs added to the samples of track bits first_bit
    to first_bit + bits - 1, on top of the channel noise (at most 16 bursts). */
 void tcr_chan_add_burst(long long first_bit, int bits, double sigma);
+void tcr_chan_flip_level(int sector, int bit);                  /* field bit, after the parity words */
+
+/* Flips the last level of the first block from from_block on whose flip keeps
+   the MTR rule and turns the next block's first codeword into another valid
+   one; returns the block, or -1 if none qualifies. */
+int tcr_chan_flip_block_end(int sector, int from_block);
 
 /* Fix the track: bit 0's centre lies at absolute ADC sample first_bit_sample.
    Absolute sample m is lane m mod 8 of ADC word m div 8. */
@@ -95,6 +101,10 @@ int tcr_twin_seq(void);
 int tcr_twin_erasure_count(int interleave);
 int tcr_twin_erasure_index(int interleave, int entry);
 int tcr_twin_interleave_fail(int interleave); /* 1 if the interleave failed */
+/* EDC result of block 0 to 214 (1 failed) and disk symbol p as decoded before
+   the RS decoder, of the oldest sector; -1 out of range. */
+int tcr_twin_edc_failed(int block);
+int tcr_twin_received_symbol(int p);
 /* ERASE_CFG of the oldest sector, as it stood when the sector's evt_sync_found
    was high (a write completing in that cycle is not seen). */
 int tcr_twin_erase_cfg(void);

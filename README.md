@@ -122,8 +122,8 @@ output to be known once reset ends.
   known after reset. The other control outputs are known from the first cycle
   after reset.
 - `counter_races` seed 3 fails: with a commit completing in the read start's
-  snapshot request cycle, the first sector reports 8 erasures where the model
-  predicts 10, so either the commit reached that snapshot or the loops differ.
+  snapshot request cycle, the first sector reports 10 erasures where the model
+  predicts 12, so either the commit reached that snapshot or the loops differ.
 - Mutants M18 and M19 are waived as equivalent (an extra loop iteration that
   writes past an array's end); neither was proved by a tool.
 
@@ -135,8 +135,6 @@ output to be known once reset ends.
   timing errors still due at the read's end are handled differently.
 - The ADC word at which a freeze of the equalizer loops written during a read
   takes hold is not specified; only freezes set between reads are checked.
-- A decision error on the last bit of an EDC block fails that block while the
-  next block passes with a wrong first nibble (design review S8).
 - The EDC check misses about 4% of the detector's error events at BER 1e-3,
   for example four errors spaced three bits apart.
 - Erasure list contents are compared with the model only through the status
