@@ -3,7 +3,7 @@ set -euo pipefail
 cd "$(dirname "$0")/.."
 
 usage() {
-  echo "usage: scripts/run_test.sh [-v] [-r] TEST [SEED]" >&2
+  echo "usage: scripts/run_test.sh [-v] [-r] TEST [SEED [+PLUSARG=VALUE ...]]" >&2
   echo "  -v  run in Verilator instead of the simulator" >&2
   echo "  -r  start the design from a random state" >&2
   exit 2
@@ -22,6 +22,13 @@ shift $((OPTIND - 1))
 [ $# -ge 1 ] || usage
 test=$1
 seed=${2:-1}
+shift $(($# < 2 ? $# : 2))
+for plusarg in "$@"; do
+  case $plusarg in
+    +*=*) ;;
+    *) usage ;;
+  esac
+done
 build=${BUILD:-build}
 out=$build/sim
 mkdir -p "$out"
@@ -37,8 +44,13 @@ model_c=$(ls dv/model/*.c | grep -v -e '_selftest\.c$' -e '_check\.c$')
 suffix=""
 [ $use_verilator = 1 ] && suffix=.verilator
 [ $random_start = 1 ] && suffix=$suffix.random
-log=$out/$test.$seed$suffix.log
+# Plusargs of the test go into the log name, so that runs of one test at
+# different settings can share the build folder.
+tag=""
+[ $# -gt 0 ] && tag=$(printf '.%s' "$@" | tr -d '+' | tr '=' '-')
+log=$out/$test.$seed$tag$suffix.log
 label="$test seed $seed"
+[ $# -gt 0 ] && label="$label ($*)"
 [ $random_start = 1 ] && label="$label, random start"
 
 if [ $use_verilator = 1 ]; then
@@ -70,13 +82,13 @@ if [ $use_verilator = 1 ]; then
   flock -u 9
   plusargs="+verilator+error+limit+20"
   [ $random_start = 1 ] && plusargs="$plusargs +verilator+rand+reset+2 +verilator+seed+$seed"
-  run=("$binary" +TEST="$test" +SEED="$seed" $plusargs)
+  run=("$binary" +TEST="$test" +SEED="$seed" $plusargs "$@")
 else
   sim=${SIM:-$(tools_var '$(SIM)')}
   sim_opts=${SIM_OPTS:-$(tools_var '$(SIM_OPTS)')}
   random_opts=""
   [ $random_start = 1 ] && random_opts=$(tools_var "\$(call SIM_RAND,$seed)")
-  run=($sim $sim_opts -f "$rtl_f" -f dv/tb.f $model_c --top tb $random_opts +TEST="$test" +SEED="$seed")
+  run=($sim $sim_opts -f "$rtl_f" -f dv/tb.f $model_c --top tb $random_opts +TEST="$test" +SEED="$seed" "$@")
 fi
 
 # RUN
