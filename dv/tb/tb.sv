@@ -503,6 +503,126 @@ module tb;
     end
   endfunction
 
+  // DETECTOR PROBE
+  // Words on det_bus are paired in order with the twin's words of the same
+  // read. Each decision is placed on the track through the sample at which
+  // the twin interpolated its read bit, less the equalizer delay, so the
+  // count needs neither a found mark nor a loop that never slips.
+  typedef struct {
+    int read;
+    longint word;
+    logic [7:0] nrz;
+    longint track[8];  // track bit that each lane decides, -1 if unknown
+  } det_word_t;
+
+  typedef struct {
+    longint first;
+    longint last;
+  } bit_range_t;
+
+  localparam int DET_REPORTS = 4;
+
+  bit det_probe_on;
+  int det_probe_delay;
+  bit_range_t det_fields[$];  // data fields in track order
+  longint det_field_bits[];
+  longint det_field_errors[];
+  det_word_t det_from_design[$];
+  det_word_t det_from_twin[$];
+  int det_design_read = -1;
+  longint det_design_word;
+  int det_twin_read = -1;
+  longint det_twin_start = -1;
+  longint det_twin_word;
+  int det_field_at;
+  longint det_words_compared;
+  longint det_words_differ;
+  longint det_decisions_differ;
+  longint det_unplaced;
+
+  function automatic void det_probe_start(int delay);
+    det_field_bits = new[det_fields.size()];
+    det_field_errors = new[det_fields.size()];
+    foreach (det_field_bits[i]) begin
+      det_field_bits[i] = 0;
+      det_field_errors[i] = 0;
+    end
+    det_probe_delay = delay;
+    det_probe_on = 1'b1;
+  endfunction
+
+  function automatic void det_take_design();
+    det_word_t entry;
+    if (u_dut.det_bus.valid !== 1'b1) return;
+    if (u_dut.det_bus.read_start === 1'b1) begin
+      det_design_read++;
+      det_design_word = 0;
+    end
+    entry.read = det_design_read;
+    entry.word = det_design_word++;
+    entry.nrz = u_dut.det_bus.nrz;
+    det_from_design.push_back(entry);
+  endfunction
+
+  function automatic void det_take_twin();
+    longint start = tcr_twin_read_start();
+    longint words = tcr_twin_det_words();
+    real origin = tcr_chan_bit_sample(0);
+    real period = tcr_chan_bit_sample(1) - origin;
+    if (start != det_twin_start) begin
+      det_twin_start = start;
+      det_twin_word = 0;
+    end
+    for (; det_twin_word < words; det_twin_word++) begin
+      det_word_t entry;
+      int nrz = tcr_twin_det_nrz(det_twin_word);
+      if (det_twin_word == 0) det_twin_read++;
+      if (nrz < 0) fail($sformatf("twin word %0d left its ring before the probe read it", det_twin_word));
+      entry.read = det_twin_read;
+      entry.word = det_twin_word;
+      entry.nrz = 8'(nrz);
+      for (int lane = 0; lane < 8; lane++) begin
+        real at = tcr_twin_read_bit_sample(8 * det_twin_word + longint'(lane));
+        entry.track[lane] = at < 0.0 ? -1 : longint'($floor((at - origin) / period + 0.5)) - longint'(det_probe_delay);
+      end
+      det_from_twin.push_back(entry);
+    end
+  endfunction
+
+  function automatic void det_score(longint track_bit, logic decision);
+    if (track_bit < 0) begin
+      det_unplaced++;
+      return;
+    end
+    while (det_field_at < det_fields.size() && track_bit > det_fields[det_field_at].last) det_field_at++;
+    if (det_field_at >= det_fields.size() || track_bit < det_fields[det_field_at].first) return;
+    det_field_bits[det_field_at]++;
+    if (decision !== 1'(tcr_chan_track_level(track_bit))) det_field_errors[det_field_at]++;
+  endfunction
+
+  function automatic void det_compare();
+    while (det_from_design.size() != 0 && det_from_twin.size() != 0) begin
+      det_word_t probed = det_from_design.pop_front();
+      det_word_t predicted = det_from_twin.pop_front();
+      logic [7:0] differ = probed.nrz ^ predicted.nrz;
+      if (probed.read != predicted.read || probed.word != predicted.word) begin
+        fail($sformatf("detector word %0d of read %0d paired with the twin's word %0d of read %0d", probed.word,
+                       probed.read, predicted.word, predicted.read));
+        continue;
+      end
+      det_words_compared++;
+      if (differ != '0) begin
+        det_words_differ++;
+        det_decisions_differ += $countones(differ);
+        if (det_words_differ <= DET_REPORTS)
+          fail($sformatf("detector word %0d of read %0d decides %08b, twin %08b", probed.word, probed.read,
+                         probed.nrz, predicted.nrz));
+      end
+      if (predicted.word == 0) det_field_at = 0;
+      for (int lane = 0; lane < 8; lane++) det_score(predicted.track[lane], probed.nrz[lane]);
+    end
+  endfunction
+
   // CYCLE MONITOR
   // Samples the ports at the falling edge, when every input of the cycle has
   // been driven and every output has settled, and steps the twin once.
@@ -516,11 +636,16 @@ module tb;
       compare_lists();
       score_output();
       count_events();
+      if (det_probe_on) det_take_design();
     end
     if (apb_done) apb_done_cycle = cycle;
     tcr_twin_cycle(int'(active), longint'(adc_data), int'(read_gate === 1'b1), int'(zone_sel),
                    int'(apb_write), int'(paddr), pwdata, int'(pstrb), int'(pslverr === 1'b1),
                    int'(tlast_accepted), int'(evt_sync_found === 1'b1));
+    if (det_probe_on && active) begin
+      det_take_twin();
+      det_compare();
+    end
     if (!active && was_active) beats_at_reset = in_packet ? beat : 0;
     if (!active) begin
       receiver_reset();

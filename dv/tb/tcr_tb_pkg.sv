@@ -128,6 +128,7 @@ package tcr_tb_pkg;
   import "DPI-C" function int tcr_chan_user_byte(input int sector, input int i);
   import "DPI-C" function int unsigned tcr_chan_crc(input int sector);
   import "DPI-C" function int tcr_chan_disk_symbol(input int sector, input int p);
+  import "DPI-C" function int tcr_chan_track_level(input longint track_bit);
 
   // BIT-EXACT TWIN
   import "DPI-C" function void tcr_twin_reset();
@@ -170,6 +171,10 @@ package tcr_tb_pkg;
   import "DPI-C" function real tcr_twin_sector_first_sample(input int mark);
   import "DPI-C" function longint tcr_twin_sector_last_tap(input int mark);
   import "DPI-C" function longint tcr_twin_last_tap_cycle();
+  import "DPI-C" function longint tcr_twin_read_start();
+  import "DPI-C" function longint tcr_twin_det_words();
+  import "DPI-C" function int tcr_twin_det_nrz(input longint word);
+  import "DPI-C" function real tcr_twin_read_bit_sample(input longint read_bit);
 
   // RANDOM NUMBERS
   // Drawn here rather than with $urandom so that one seed gives the same

@@ -43,6 +43,7 @@
         "erase_cap_ties": return 60_000;
         "erase_invalid_words": return 25_000;
         "zone_rate_change": return 60_000;
+        "ber_point": return 20_000 + 6_000 * longint'(ber_sectors());
         default: return 20_000;
       endcase
     endfunction
@@ -1127,6 +1128,58 @@
       drain();
     endtask
 
+    // DETECTOR BER ON THE DESIGN
+    // Back-to-back sectors under one gate at one SNR, with the loops closed.
+    // Every decision on det_bus must equal the twin's, and the decisions on
+    // data field bits are counted against the written levels.
+    function automatic int ber_sectors();
+      int sectors = 4;
+      void'($value$plusargs("SECTORS=%d", sectors));
+      return sectors;
+    endfunction
+
+    task automatic test_ber_point();
+      int snr_centi = 2400;
+      int sectors = ber_sectors();
+      int marks;
+      longint bits = 0;
+      longint bit_errors = 0;
+      int slipped_fields = 0;
+      void'($value$plusargs("SNR_CENTI=%d", snr_centi));
+      bring_up();
+      mark_start();
+      step = $sformatf("%0d sectors at %0.2f dB", sectors, real'(snr_centi) / 100.0);
+      tcr_chan_set_channel(real'(snr_centi) / 100.0, 2.0, 1.0, 0.0);
+      lay_sectors(sectors);
+      foreach (laid[i]) det_fields.push_back('{tcr_chan_sector_bit(laid[i], 2), tcr_chan_sector_bit(laid[i], 3)});
+      det_probe_start(delay_d20);
+      read_all(0, phase_q);
+      drain();
+      det_probe_on = 1'b0;
+
+      // PAIRING LEFT OVER
+      if (det_from_design.size() != 0 || det_from_twin.size() != 0)
+        fail($sformatf("detector words left unpaired: %0d from the design, %0d from the twin",
+                       det_from_design.size(), det_from_twin.size()));
+      if (det_unplaced != 0) fail($sformatf("%0d decisions could not be placed on the track", det_unplaced));
+
+      // RESULTS
+      foreach (det_field_bits[i]) begin
+        $display("sector %0d: %0d data bits decided, %0d errors", i, det_field_bits[i], det_field_errors[i]);
+        bits += det_field_bits[i];
+        bit_errors += det_field_errors[i];
+        if (det_field_bits[i] != FIELD_BITS) slipped_fields++;
+      end
+      marks = all_events[EV_SYNC_FOUND] - events_at_start[EV_SYNC_FOUND];
+      $display("marks found in %0d of %0d sectors, %0d fields with bits missed or decided twice", marks, sectors,
+               slipped_fields);
+      if (bits == 0) fail("no data field bit decided");
+      $display("ber_point %0d cdB: %0d data bits, %0d decision errors, BER %0.3e, %0d words compared with the twin, %0d decisions differ",
+               snr_centi, bits, bit_errors, real'(bit_errors) / real'(bits == 0 ? 1 : bits), det_words_compared,
+               det_decisions_differ);
+      tcr_chan_set_channel(100.0, 2.0, 1.0, 0.0);
+    endtask
+
     // Loop off through kp_acq = 0 and the adaptation shifts at zero: the
     // open-loop positions, exact D and c(k_last) from the read geometry.
     task automatic test_open_loop();
@@ -2101,6 +2154,7 @@
         "erase_cap_ties": test_erase_cap_ties();
         "erase_invalid_words": test_erase_invalid_words();
         "zone_rate_change": test_zone_rate_change();
+        "ber_point": test_ber_point();
         default: $fatal(1, "unknown test %s", test_name);
       endcase
     endtask
