@@ -10,7 +10,7 @@ RTL_F := rtl/tcr.f
 SIM_F := rtl/tcr_sim.f
 MODEL_C := $(filter-out %_selftest.c %_check.c,$(wildcard dv/model/*.c))
 
-.PHONY: all lint test elab synth mutants model-test unit-test top-test ber sync-target rs-vectors zone-cases interp-table clean
+.PHONY: all lint test elab synth mutants model-test unit-test top-test ber ber-rtl sync-target rs-vectors zone-cases interp-table clean
 
 all: lint test elab
 
@@ -47,6 +47,17 @@ ber:
 	mkdir -p $(BUILD)/model
 	$(CC) $(CFLAGS) -DTCR_BER_MAIN -Idv/model -Isw -o $(BUILD)/model/ber $(MODEL_C) -lm
 	$(BUILD)/model/ber dv/tests/cases/zone_d20.hex
+
+# Detector BER of the design, probed at the detector, at SNR points around
+# 1e-3 and against the floating-point receiver of the ber program
+BER_RTL_POINTS ?= 2350 2400 2450 2500
+BER_RTL_SECTORS ?= 24
+
+ber-rtl:
+	mkdir -p $(BUILD)/model
+	$(CC) $(CFLAGS) -DTCR_BER_MAIN -Idv/model -Isw -o $(BUILD)/model/ber $(MODEL_C) -lm
+	BUILD=$(BUILD) $(PYTHON) scripts/ber_rtl.py --model $(BUILD)/model/ber --jobs 2 \
+	  --sectors $(BER_RTL_SECTORS) $(BER_RTL_POINTS)
 
 # Sync target: 2,000 preambles through the twin at the SNR of BER 1e-3
 sync-target:
