@@ -135,6 +135,22 @@ Where the specification leaves a choice the twin takes ``track_delay`` from the
 read start's snapshot, a back-to-back sector start for the loops whenever the
 previous field completes, and rotation 0 for X = Y = 0.
 
+Detector BER on the design
+--------------------------
+
+The ber_point test reads back-to-back sectors through the whole design and
+probes the detector's output, ``det_bus`` in tcr_top. Every decision must
+equal the twin's, and each is placed on the track through the sample at which
+the twin interpolated its bit, so a missed mark or a slipped bit does not
+upset the count. ``make ber-rtl`` runs it at four SNR points around BER 1e-3
+and compares the SNR at 1e-3 with that of the floating-point receiver, taken
+from a run of the ber program in the same target.
+
+Note that the two BER rows below measure different chains. ``make ber`` runs
+the twin's detector on fixed timing and the zone's equalizer taps, while the
+design reads with the timing and equalizer loops closed and every sector
+framed, so the design's figure includes the effect of the loops.
+
 Measured targets
 ----------------
 
@@ -155,6 +171,12 @@ Measured targets
      - within 0.2 dB
      - 24.12 dB against 24.21 dB (0.10 dB better)
      - ``make ber``
+   * - SNR at BER 1e-3, design probed at the detector against the
+       floating-point receiver, zone d20, loops closed, 1,057,800 bits per
+       point at 23.5 to 25.0 dB, every decision equal to the twin's
+     - within 0.2 dB
+     - 24.15 dB against 24.21 dB (0.06 dB better)
+     - ``make ber-rtl``
    * - Error events that the EDC check detects, at BER 1e-3
      - not set
      - 96.4%
