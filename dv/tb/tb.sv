@@ -84,6 +84,7 @@ module tb;
   bit keep_handoffs = 1'b0;
   handoff_t handoffs[$];
 
+`ifndef TCR_GATE_LEVEL
   always @(posedge clk) begin
     if (keep_handoffs && rst_n === 1'b1 && u_dut.sym_bus.sector_done === 1'b1) begin
       handoff_t lists;
@@ -94,6 +95,7 @@ module tb;
       end
       handoffs.push_back(lists);
     end
+`endif
   end
 
   // RUN CONTROL
@@ -577,6 +579,7 @@ module tb;
   endfunction
 
   function automatic void det_take_design();
+`ifndef TCR_GATE_LEVEL
     det_word_t entry;
     if (u_dut.det_bus.valid !== 1'b1) return;
     if (u_dut.det_bus.read_start === 1'b1) begin
@@ -587,6 +590,7 @@ module tb;
     entry.word = det_design_word++;
     entry.nrz = u_dut.det_bus.nrz;
     det_from_design.push_back(entry);
+`endif
   endfunction
 
   function automatic void det_take_twin();
