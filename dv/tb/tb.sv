@@ -95,8 +95,8 @@ module tb;
       end
       handoffs.push_back(lists);
     end
-`endif
   end
+`endif
 
   // RUN CONTROL
   string test_name = "single_sector";
