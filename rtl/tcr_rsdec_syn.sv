@@ -1,6 +1,7 @@
 // On-the-fly syndromes of the four interleaves, handed off in one clock at the sector's done.
 module tcr_rsdec_syn
   import tcr_pkg::*;
+  import tcr_rsdec_gf_pkg::*;
 #(
     parameter int unsigned INTERLEAVE_W = $clog2(INTERLEAVES)
 ) (
@@ -18,26 +19,6 @@ module tcr_rsdec_syn
     output logic [ INTERLEAVES-1:0][RS_PARITY-1:0][SYM_W-1:0] syn
 );
 
-  // GF(2^10) product, shift-and-add with reduction by the field polynomial
-  function automatic logic [SYM_W-1:0] gf_mul(input logic [SYM_W-1:0] a, input logic [SYM_W-1:0] b);
-    logic [SYM_W-1:0] shifted;
-    gf_mul  = '0;
-    shifted = a;
-    for (int k = 0; k < SYM_W; k++) begin
-      if (b[k]) begin
-        gf_mul = gf_mul ^ shifted;
-      end
-      shifted = {shifted[SYM_W-2:0], 1'b0} ^ (shifted[SYM_W-1] ? GF_POLY[SYM_W-1:0] : '0);
-    end
-  endfunction
-
-  function automatic logic [SYM_W-1:0] alpha_pow(input int unsigned n);
-    alpha_pow = SYM_W'(1);
-    for (int unsigned k = 0; k < n; k++) begin
-      alpha_pow = gf_mul(alpha_pow, SYM_W'(2));
-    end
-  endfunction
-
   // HORNER STEP
   // Only the arriving symbol's interleave moves: S_j <= S_j * alpha^j + r.
   logic [INTERLEAVES-1:0][RS_PARITY-1:0][SYM_W-1:0] acc;
@@ -48,7 +29,7 @@ module tcr_rsdec_syn
   assign picked = acc[st_interleave];
 
   for (genvar j = 0; j < RS_PARITY; j++) begin : g_root
-    localparam logic [SYM_W-1:0] ROOT = alpha_pow(j + RS_FIRST_ROOT);
+    localparam logic [SYM_W-1:0] ROOT = gf_alpha(j + RS_FIRST_ROOT);
     assign stepped[j] = gf_mul(picked[j], ROOT) ^ st_value;
   end
 
