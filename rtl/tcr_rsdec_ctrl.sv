@@ -59,7 +59,7 @@ module tcr_rsdec_ctrl
   // sector receiving symbols (current) and one sector behind it (next).
   logic                  cur_valid;
   logic                  cur_drop;
-  logic                  cur_lr;
+  logic                  cur_last_ref;
   logic [SLOT_IDX_W-1:0] cur_slot;
   logic                  next_valid;
   logic                  next_drop;
@@ -75,7 +75,7 @@ module tcr_rsdec_ctrl
   logic                  sym_take;
   logic                  done_take;
   logic                  abort_take;
-  logic                  lr_take;
+  logic                  last_ref_take;
 
   assign full = &busy;
   assign free_slot = busy[0] ? SLOT_IDX_W'(1) : SLOT_IDX_W'(0);
@@ -89,19 +89,19 @@ module tcr_rsdec_ctrl
   assign sym_take = sym_valid & cur_kept;
   assign done_take = sector_done & cur_kept;
   assign abort_take = sector_abort & cur_kept;
-  assign lr_take = last_ref & cur_kept & ~cur_lr;
+  assign last_ref_take = last_ref & cur_kept & ~cur_last_ref;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cur_valid  <= 1'b0;
-      cur_drop   <= 1'b0;
-      cur_lr     <= 1'b0;
-      cur_slot   <= '0;
-      next_valid <= 1'b0;
-      next_drop  <= 1'b0;
-      next_slot  <= '0;
+      cur_valid    <= 1'b0;
+      cur_drop     <= 1'b0;
+      cur_last_ref <= 1'b0;
+      cur_slot     <= '0;
+      next_valid   <= 1'b0;
+      next_drop    <= 1'b0;
+      next_slot    <= '0;
     end else if (advance) begin
-      cur_lr <= 1'b0;
+      cur_last_ref <= 1'b0;
       if (next_valid) begin
         cur_valid  <= 1'b1;
         cur_drop   <= next_drop;
@@ -115,8 +115,8 @@ module tcr_rsdec_ctrl
         cur_slot  <= free_slot;
       end
     end else begin
-      if (lr_take) begin
-        cur_lr <= 1'b1;
+      if (last_ref_take) begin
+        cur_last_ref <= 1'b1;
       end
       if (found) begin
         next_valid <= 1'b1;
@@ -212,7 +212,7 @@ module tcr_rsdec_ctrl
         if (release_slot[s]) begin
           busy[s] <= 1'b0;
         end
-        if (lr_take && cur_slot == SLOT_IDX_W'(s)) begin
+        if (last_ref_take && cur_slot == SLOT_IDX_W'(s)) begin
           waiting[s]    <= 1'b1;
           wait_count[s] <= WAIT_PRESET;
         end else if (waiting[s]) begin

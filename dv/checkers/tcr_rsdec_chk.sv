@@ -1,4 +1,4 @@
-// Bound checker for the RS decoder: AXI4-Stream rules, slot ownership and the decode schedule.
+// Bound checker of the RS decoder.
 module tcr_rsdec_chk
   import tcr_pkg::*;
 #(
@@ -26,8 +26,8 @@ module tcr_rsdec_chk
     input logic [      SLOTS-1:0]                                decoded,
     input logic [ SLOT_IDX_W-1:0]                                head,
     input logic [      SLOTS-1:0]                                alloc,
-    input logic                                                  lr_take,
-    input logic [ SLOT_IDX_W-1:0]                                lr_slot,
+    input logic                                                  last_ref_take,
+    input logic [ SLOT_IDX_W-1:0]                                last_ref_slot,
     input logic                                                  cur_valid,
     input logic                                                  next_valid,
     input logic                                                  st_valid,
@@ -73,8 +73,8 @@ module tcr_rsdec_chk
 
   // CYCLE STAMPS
   longint                                  cycle;
-  longint                                  lr_cycle       [SLOTS];
-  logic   [                     SLOTS-1:0] lr_seen;
+  longint                                  last_ref_cycle [SLOTS];
+  logic   [                     SLOTS-1:0] last_ref_seen;
   logic                                    decoding;
   logic                                    accept;
   logic                                    stalled;
@@ -94,12 +94,12 @@ module tcr_rsdec_chk
     m_axis_tdata, m_axis_tlast, sts_fail, sts_corrected, sts_erasures, sts_seq, sts_overrun_before
   };
   assign first_shown = m_axis_tvalid && beat_count == '0 && !stalled;
-  assign first_due = lr_cycle[head] + FIRST_BEAT_DELAY;
+  assign first_due = last_ref_cycle[head] + FIRST_BEAT_DELAY;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cycle          <= '0;
-      lr_seen        <= '0;
+      last_ref_seen  <= '0;
       decoding       <= 1'b0;
       stalled        <= 1'b0;
       tlast_accepted <= 1'b0;
@@ -125,10 +125,10 @@ module tcr_rsdec_chk
       end
       for (int s = 0; s < SLOTS; s++) begin
         if (alloc[s]) begin
-          lr_seen[s] <= 1'b0;
-        end else if (lr_take && lr_slot == SLOT_IDX_W'(s)) begin
-          lr_seen[s]  <= 1'b1;
-          lr_cycle[s] <= cycle;
+          last_ref_seen[s] <= 1'b0;
+        end else if (last_ref_take && last_ref_slot == SLOT_IDX_W'(s)) begin
+          last_ref_seen[s]  <= 1'b1;
+          last_ref_cycle[s] <= cycle;
         end
       end
     end
@@ -164,26 +164,26 @@ module tcr_rsdec_chk
       cycle == first_due || (tlast_accepted && cycle > first_due))
   else $error("first beat in cycle %0d, due in cycle %0d", cycle, first_due);
 
-  a_first_beat_lr :
-  assert property (disable iff (!rst_n) first_shown |-> lr_seen[head])
+  a_first_beat_last_ref :
+  assert property (disable iff (!rst_n) first_shown |-> last_ref_seen[head])
   else $error("sector output without its last_ref");
 
   // DECODE SCHEDULE
   a_decode_margin :
   assert property (disable iff (!rst_n)
-      dec_post |-> cycle + DECODE_MARGIN <= lr_cycle[dec_slot] + FIRST_BEAT_DELAY)
+      dec_post |-> cycle + DECODE_MARGIN <= last_ref_cycle[dec_slot] + FIRST_BEAT_DELAY)
   else
     $error(
         "decode ended %0d cycles before the first beat",
-        lr_cycle[dec_slot] + FIRST_BEAT_DELAY - cycle
+        last_ref_cycle[dec_slot] + FIRST_BEAT_DELAY - cycle
     );
 
   a_handoff_idle :
   assert property (disable iff (!rst_n) st_done |-> !decoding)
   else $error("syndrome handoff while the decoder is busy");
 
-  a_done_after_lr :
-  assert property (disable iff (!rst_n) st_done |-> lr_seen[st_slot])
+  a_done_after_last_ref :
+  assert property (disable iff (!rst_n) st_done |-> last_ref_seen[st_slot])
   else $error("sector done before its last_ref");
 
   a_stream_depth :
@@ -311,8 +311,8 @@ bind tcr_rsdec tcr_rsdec_chk #(
     .decoded           (decoded),
     .head              (head),
     .alloc             (u_ctrl.alloc),
-    .lr_take           (u_ctrl.lr_take),
-    .lr_slot           (u_ctrl.cur_slot),
+    .last_ref_take     (u_ctrl.last_ref_take),
+    .last_ref_slot     (u_ctrl.cur_slot),
     .cur_valid         (u_ctrl.cur_valid),
     .next_valid        (u_ctrl.next_valid),
     .st_valid          (st_valid),
