@@ -1,4 +1,4 @@
-// Reed-Solomon decoder and output: two buffer slots, syndromes, correction engine, CRC pass and AXI4-Stream.
+// Reed-Solomon decoder with its two-sector buffer and AXI4-Stream output.
 module tcr_rsdec
   import tcr_pkg::*;
 (

@@ -1,4 +1,4 @@
-// Eight-way Chien search of one interleave, root FIFO and Forney division at one root per cycle.
+// Eight-way Chien search and Forney division of one interleave.
 module tcr_rsdec_chien
   import tcr_pkg::*;
   import tcr_rsdec_gf_pkg::*;

@@ -1,4 +1,4 @@
-// Correction engine of the RS decoder: runs the four interleaves through the solver, Chien search and slot fix-up.
+// Correction engine of the RS decoder, which takes the four interleaves in turn.
 module tcr_rsdec_corr
   import tcr_pkg::*;
 #(

@@ -1,4 +1,4 @@
-// Key-equation solver: erasure locator, inversionless Berlekamp-Massey and evaluator of one interleave.
+// Inversionless Berlekamp-Massey solver with erasures for one interleave.
 module tcr_rsdec_kes
   import tcr_pkg::*;
   import tcr_rsdec_gf_pkg::*;

@@ -1,4 +1,4 @@
-// Reads decoded slots in sector order and sends their beats with the status sideband on AXI4-Stream.
+// AXI4-Stream output of the decoded slots in sector order.
 module tcr_rsdec_out
   import tcr_pkg::*;
 #(
