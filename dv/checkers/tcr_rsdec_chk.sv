@@ -4,7 +4,11 @@ module tcr_rsdec_chk
 #(
     parameter int unsigned SLOT_IDX_W = $clog2(SLOTS),
     parameter int unsigned CORR_CYCLES = 920,
-    parameter int unsigned COUNT_W = $clog2(RS_PARITY + 1)
+    parameter int unsigned COUNT_W = $clog2(RS_PARITY + 1),
+    parameter int unsigned OUT_FIFO_DEPTH = 2,
+    parameter int unsigned OUT_PTR_W = $clog2(OUT_FIFO_DEPTH),
+    parameter int unsigned OUT_COUNT_W = $clog2(OUT_FIFO_DEPTH + 1),
+    parameter int unsigned FIX_BANKS = 2
 ) (
     input logic                                                  clk,
     input logic                                                  rst_n,
@@ -43,6 +47,12 @@ module tcr_rsdec_chk
     input logic [ SLOT_IDX_W-1:0]                                out_rd_slot,
     input logic                                                  out_rd_active,
     input logic [      SLOTS-1:0]                                read_done,
+    // output word FIFO
+    input logic                                                  out_fifo_push,
+    input logic                                                  out_fifo_pop,
+    input logic [OUT_COUNT_W-1:0]                                out_fifo_count,
+    input logic [  OUT_PTR_W-1:0]                                out_fifo_write_ptr,
+    input logic [  OUT_PTR_W-1:0]                                out_fifo_read_ptr,
     // erasure lists
     input logic                                                  sector_done,
     input logic [INTERLEAVES-1:0][ERASE_CNT_W-1:0]               erase_count,
@@ -59,8 +69,14 @@ module tcr_rsdec_chk
     input logic                                                  chien_scanning,
     input logic                                                  root_push,
     input logic [      COUNT_W:0]                                root_fill,
+    input logic                                                  root_pop,
+    input logic [    COUNT_W-1:0]                                root_count,
+    input logic [    COUNT_W-1:0]                                root_drain,
     input logic                                                  fix_store,
     input logic [    COUNT_W-1:0]                                fix_count,
+    input logic                                                  fix_pop,
+    input logic [    COUNT_W-1:0]                                fix_work_count,
+    input logic [  FIX_BANKS-1:0][    COUNT_W-1:0]               fix_bank_count,
     input logic                                                  fix_idle,
     input logic                                                  fix_op_busy
 );
@@ -247,9 +263,42 @@ module tcr_rsdec_chk
   assert property (disable iff (!rst_n) root_push |-> root_fill <= (COUNT_W + 1)'(RS_PARITY))
   else $error("root FIFO overflow");
 
+  a_root_pop :
+  assert property (disable iff (!rst_n) root_pop |-> root_drain < root_count)
+  else $error("root FIFO read while empty");
+
+  a_root_order :
+  assert property (disable iff (!rst_n) root_drain <= root_count)
+  else $error("root FIFO read pointer passed the write count");
+
   a_fix_fifo :
   assert property (disable iff (!rst_n) fix_store |-> fix_count < COUNT_W'(RS_PARITY))
   else $error("correction FIFO overflow");
+
+  a_fix_pop :
+  assert property (disable iff (!rst_n) fix_pop |-> fix_work_count != '0)
+  else $error("correction FIFO popped while empty");
+
+  for (genvar b = 0; b < FIX_BANKS; b++) begin : g_fix_bank
+    a_fix_count :
+    assert property (disable iff (!rst_n) fix_bank_count[b] <= COUNT_W'(RS_PARITY))
+    else $error("correction bank %0d holds more than %0d entries", b, RS_PARITY);
+  end
+
+  // OUTPUT WORD FIFO
+  a_out_fifo_push :
+  assert property (disable iff (!rst_n) out_fifo_push |-> out_fifo_count < OUT_COUNT_W'(OUT_FIFO_DEPTH))
+  else $error("output word FIFO pushed while full");
+
+  a_out_fifo_pop :
+  assert property (disable iff (!rst_n) out_fifo_pop |-> out_fifo_count != '0)
+  else $error("output word FIFO popped while empty");
+
+  a_out_fifo_count :
+  assert property (disable iff (!rst_n)
+      out_fifo_count <= OUT_COUNT_W'(OUT_FIFO_DEPTH)
+      && OUT_PTR_W'(out_fifo_count) == out_fifo_write_ptr - out_fifo_read_ptr)
+  else $error("output word FIFO count differs from its pointers");
 
   a_fix_slot :
   assert property (disable iff (!rst_n)
@@ -327,6 +376,11 @@ bind tcr_rsdec tcr_rsdec_chk #(
     .out_rd_slot       (out_rd_slot),
     .out_rd_active     (u_out.rd_active),
     .read_done         (u_out.read_done),
+    .out_fifo_push     (u_out.push),
+    .out_fifo_pop      (u_out.pop),
+    .out_fifo_count    (u_out.fifo_count),
+    .out_fifo_write_ptr(u_out.fifo_wr),
+    .out_fifo_read_ptr (u_out.fifo_rd),
     .sector_done       (in.sector_done),
     .erase_count       (in.erase_count),
     .erase_pos         (in.erase_pos),
@@ -342,7 +396,13 @@ bind tcr_rsdec tcr_rsdec_chk #(
     .root_push         (u_corr.u_chien.way_valid),
     .root_fill         (u_corr.u_chien.fill_next),
     .fix_store         (u_corr.u_fix.store),
+    .root_pop          (u_corr.u_chien.pop),
+    .root_count        (u_corr.u_chien.fill),
+    .root_drain        (u_corr.u_chien.drain),
     .fix_count         (u_corr.u_fix.count[u_corr.u_fix.fill_bank]),
+    .fix_pop           (u_corr.u_fix.pop),
+    .fix_work_count    (u_corr.u_fix.count[u_corr.u_fix.work_bank]),
+    .fix_bank_count    (u_corr.u_fix.count),
     .fix_idle          (u_corr.u_fix.used == '0),
     .fix_op_busy       (u_corr.ram_en)
 );
