@@ -62,8 +62,9 @@ module tcr_det_table
   end
 
   // SECTOR FIELDS
-  // Every field is taken on the start word, so the snapshot may change after it.
-  logic [FILTERS-1:0][FILTER_TAPS-1:0][DET_COEF_W-1:0] coef;
+  // Every field is taken on the start word, so the snapshot may change after it. Filter 0's
+  // coefficients go straight to the ISI multipliers, so only the later filters are kept here.
+  logic [FILTERS-1:1][FILTER_TAPS-1:0][DET_COEF_W-1:0] coef;
   logic signed [RESP_W-1:0] resp[RESP_TAPS];
   logic signed [DET_THR_W-1:0] boundary_thr[CASES][BOUNDARIES];
 
@@ -73,7 +74,7 @@ module tcr_det_table
       dtab      <= '0;
       rel_shift <= '0;
     end else if (start) begin
-      coef      <= snapshot[F_DET_Q+:FILTERS*FILTER_TAPS*DET_COEF_W];
+      coef      <= snapshot[F_DET_Q+FILTER_TAPS*DET_COEF_W+:(FILTERS-1)*FILTER_TAPS*DET_COEF_W];
       dtab      <= snapshot[F_DTAB+:CASES*DTAB_W];
       rel_shift <= snapshot[F_REL_SHIFT+:REL_SHIFT_W];
     end
