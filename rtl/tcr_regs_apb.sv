@@ -74,6 +74,10 @@ module tcr_regs_apb
   localparam int unsigned ERASE_THR_EDC = 0;
   localparam int unsigned ERASE_THR_LOW = 4;
   localparam int unsigned ERASE_CAP = 8;
+  localparam int unsigned FREEZE_TIMING = 0;
+  localparam int unsigned FREEZE_GAIN = 1;
+  localparam int unsigned FREEZE_DC = 2;
+  localparam int unsigned FREEZE_LMS = 3;
 
   // COUNTER INDICES
   localparam int unsigned COUNTERS = 7;
@@ -295,10 +299,10 @@ module tcr_regs_apb
   assign cfg.erase_thr_edc = erase_cfg_q[ERASE_THR_EDC+:REL_W];
   assign cfg.erase_thr_low = erase_cfg_q[ERASE_THR_LOW+:REL_W];
   assign cfg.erase_cap = erase_cfg_q[ERASE_CAP+:ERASE_CNT_W];
-  assign cfg.freeze_timing = loop_cfg_q[0];
-  assign cfg.freeze_gain = loop_cfg_q[1];
-  assign cfg.freeze_dc = loop_cfg_q[2];
-  assign cfg.freeze_lms = loop_cfg_q[3];
+  assign cfg.freeze_timing = loop_cfg_q[FREEZE_TIMING];
+  assign cfg.freeze_gain = loop_cfg_q[FREEZE_GAIN];
+  assign cfg.freeze_dc = loop_cfg_q[FREEZE_DC];
+  assign cfg.freeze_lms = loop_cfg_q[FREEZE_LMS];
 
   // COMMIT
   // W1S acts on the full write, whatever the strobes.
