@@ -2,37 +2,40 @@
 module tcr_regs_chk
   import tcr_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
+    input logic                    clk,
+    input logic                    rst_n,
     // APB4
-    input logic [APB_ADDR_W-1:0] paddr,
-    input logic                  psel,
-    input logic                  penable,
-    input logic                  pwrite,
-    input logic [APB_DATA_W-1:0] pwdata,
-    input logic                  pready,
-    input logic                  pslverr,
+    input logic [  APB_ADDR_W-1:0] paddr,
+    input logic                    psel,
+    input logic                    penable,
+    input logic                    pwrite,
+    input logic [  APB_DATA_W-1:0] pwdata,
+    input logic [APB_DATA_W/8-1:0] pstrb,
+    input logic                    pready,
+    input logic                    pslverr,
     // snapshot
-    input logic                  snap_req,
-    input logic                  snap_ready,
-    input logic                  snap_error,
-    input logic [    ZONE_W-1:0] zone_sel,
-    input logic [     ZONES-1:0] zone_valid,
+    input logic                    snap_req,
+    input logic                    snap_ready,
+    input logic                    snap_error,
+    input logic [      ZONE_W-1:0] zone_sel,
+    input logic [       ZONES-1:0] zone_valid,
     // zone table engine
-    input logic                  init_done,
-    input logic [     ZONES-1:0] pending,
-    input logic                  copy_end,
-    input logic                  snap_end,
-    input logic [    ZONE_W-1:0] op_zone,
-    input logic                  snap_wait,
-    input logic [     ZONES-1:0] copy_eligible,
-    input logic                  apb_start,
-    input logic                  apb_busy,
-    input logic                  transfer_busy,
-    input logic                  shadow_ce,
-    input logic                  shadow_we,
-    input logic                  active_ce,
-    input logic                  active_we
+    input logic                    init_done,
+    input logic [       ZONES-1:0] pending,
+    input logic                    copy_end,
+    input logic                    snap_end,
+    input logic [      ZONE_W-1:0] op_zone,
+    input logic                    snap_wait,
+    input logic [       ZONES-1:0] copy_eligible,
+    input logic                    apb_start,
+    input logic                    apb_req,
+    input logic                    apb_done,
+    input logic                    apb_busy,
+    input logic                    transfer_busy,
+    input logic                    shadow_ce,
+    input logic                    shadow_we,
+    input logic                    active_ce,
+    input logic                    active_we
 );
 
   logic selected_valid;
@@ -71,6 +74,8 @@ module tcr_regs_chk
       pwrite
   ) && $stable(
       pwdata
+  ) && $stable(
+      pstrb
   ))
   else $error("APB access changed before completion");
 
@@ -134,6 +139,11 @@ module tcr_regs_chk
       apb_start |-> init_done && !snap_wait && !snap_req && copy_eligible == '0)
   else $error("APB access started ahead of a snapshot or a copy");
 
+  // The register file keeps its request up until the table answers.
+  a_apb_request_held :
+  assert property (disable iff (!rst_n) apb_busy || apb_done |-> apb_req)
+  else $error("zone table access lost its request before completion");
+
   a_ram_idle_in_reset :
   assert property (!rst_n |-> !shadow_ce && !active_ce)
   else $error("zone table RAM enabled in reset");
@@ -166,6 +176,7 @@ bind tcr_regs tcr_regs_chk u_regs_chk (
     .penable      (penable),
     .pwrite       (pwrite),
     .pwdata       (pwdata),
+    .pstrb        (pstrb),
     .pready       (pready),
     .pslverr      (pslverr),
     .snap_req     (snap.req),
@@ -181,6 +192,8 @@ bind tcr_regs tcr_regs_chk u_regs_chk (
     .snap_wait    (u_zone.snap_wait_q),
     .copy_eligible(u_zone.copy_eligible),
     .apb_start    (u_zone.apb_start),
+    .apb_req      (u_zone.apb_req),
+    .apb_done     (u_zone.apb_done),
     .apb_busy     (u_zone.apb_busy),
     .transfer_busy(u_zone.transfer_busy),
     .shadow_ce    (u_zone.shadow_ce),
