@@ -10,6 +10,7 @@ module tcr_det
 );
 
   localparam int unsigned SPAN = 4;  // feedback decisions in a hypothesis
+  localparam int unsigned CASES = 2;  // constellation cases, by the last decision
   localparam int unsigned LOOKAHEAD = FILTER_TAPS - 1;  // bits taken from the next word
   localparam int unsigned WINDOW = LANES + LOOKAHEAD;
   localparam int unsigned PRODUCT_W = DET_COEF_W + EQ_W;
@@ -77,7 +78,7 @@ module tcr_det
 
   // THRESHOLD TABLE
   logic [      LANES-1:0][   FILTERS-1:0][FILTER_TAPS-1:0][DET_COEF_W-1:0] coef;
-  logic [            1:0][    DTAB_W-1:0]                                  dtab;
+  logic [      CASES-1:0][    DTAB_W-1:0]                                  dtab;
   logic [      LANES-1:0][BOUNDARIES-1:0][REL_SCALE_W-1:0]                 rel_scale;
   logic [REL_SHIFT_W-1:0]                                                  rel_shift;
   logic [       HYPS-1:0][BOUNDARIES-1:0][    ENTRY_W-1:0]                 threshold;

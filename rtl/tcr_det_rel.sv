@@ -2,7 +2,8 @@
 module tcr_det_rel
   import tcr_pkg::*;
 #(
-    parameter int unsigned ENTRY_W = FILT_W + 1
+    parameter  int unsigned ENTRY_W = FILT_W + 1,
+    localparam int unsigned CASES   = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,7 +21,7 @@ module tcr_det_rel
     input logic [LANES-1:0][HYPS/2-1:0] sensitive,
     // sector fields, which change only while no ready word is in these stages
     input logic [HYPS-1:0][BOUNDARIES-1:0][ENTRY_W-1:0] threshold,
-    input logic [1:0][DTAB_W-1:0] dtab,
+    input logic [CASES-1:0][DTAB_W-1:0] dtab,
     input logic [LANES-1:0][BOUNDARIES-1:0][REL_SCALE_W-1:0] rel_scale,  // a copy for each lane
     input logic [REL_SHIFT_W-1:0] rel_shift,
     tcr_det_if.source out

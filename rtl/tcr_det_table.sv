@@ -2,20 +2,20 @@
 module tcr_det_table
   import tcr_pkg::*;
 #(
-    parameter int unsigned ENTRY_W = FILT_W + 1
+    parameter  int unsigned ENTRY_W = FILT_W + 1,
+    localparam int unsigned CASES   = 2            // constellation cases, by the last decision
 ) (
     input logic clk,
     input logic rst_n,
     input logic start,  // latch the snapshot and expand
     input logic [SNAP_W-1:0] snapshot,
     output logic [LANES-1:0][FILTERS-1:0][FILTER_TAPS-1:0][DET_COEF_W-1:0] filter_coef,  // per lane
-    output logic [1:0][DTAB_W-1:0] dtab,
+    output logic [CASES-1:0][DTAB_W-1:0] dtab,
     output logic [LANES-1:0][BOUNDARIES-1:0][REL_SCALE_W-1:0] rel_scale,  // a copy for each lane
     output logic [REL_SHIFT_W-1:0] rel_shift,
     output logic [HYPS-1:0][BOUNDARIES-1:0][ENTRY_W-1:0] threshold
 );
 
-  localparam int unsigned CASES = 2;
   localparam int unsigned SPAN = 4;  // feedback decisions in a hypothesis
   localparam int unsigned HYPS_PER_STEP = 2;
   localparam int unsigned TABLE_STEPS = HYPS / HYPS_PER_STEP;

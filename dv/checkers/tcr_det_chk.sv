@@ -1,7 +1,9 @@
 // Assertions on the detector, bound into every tcr_det.
 module tcr_det_chk
   import tcr_pkg::*;
-(
+#(
+    localparam int unsigned CASES = 2
+) (
     input logic                             clk,
     input logic                             rst_n,
     input logic                             in_valid,
@@ -28,7 +30,7 @@ module tcr_det_chk
     input logic                             s1_ready,
     input logic                             s2_valid,
     input logic                             s2_ready,
-    input logic [      1:0][    DTAB_W-1:0] dtab,
+    input logic [CASES-1:0][    DTAB_W-1:0] dtab,
     // reliability stages
     input logic                             r1_valid,
     input logic                             r1_ready,
