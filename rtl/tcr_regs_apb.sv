@@ -58,7 +58,8 @@ module tcr_regs_apb
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_TIMEOUT = 14'h090;
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_OVERRUN = 14'h094;
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_ABORT = 14'h098;
-  localparam logic [1:0] WINDOW_ZONE = 2'b01;  // 0x1000 to 0x1FFF
+  localparam int unsigned WINDOW_W = 2;
+  localparam logic [WINDOW_W-1:0] WINDOW_ZONE = 2'b01;  // 0x1000 to 0x1FFF
 
   // FIELDS AND RESET VALUES
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h5443_5244;
@@ -136,7 +137,7 @@ module tcr_regs_apb
   endfunction
 
   typedef struct packed {
-    logic [1:0]                      window;
+    logic [WINDOW_W-1:0]             window;
     logic                            bank_active;
     logic [ZONE_RAM_ADDR_W-1:0]      word;         // 4z + w
     logic [PART_W-1:0]               part;
