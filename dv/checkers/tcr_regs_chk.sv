@@ -40,11 +40,13 @@ module tcr_regs_chk
 
   logic selected_valid;
   logic waiting;  // access phase not yet completed
+  logic [APB_ADDR_W+APB_DATA_W+APB_DATA_W/8:0] access_fields;
 
   default clocking cb @(posedge clk);
   endclocking
 
   assign selected_valid = zone_valid[zone_sel];
+  assign access_fields  = {paddr, pwrite, pwdata, pstrb};
 
   // APB
   a_pready_in_reset :
@@ -69,13 +71,7 @@ module tcr_regs_chk
 
   a_access_held :
   assert property (disable iff (!rst_n) psel && penable && !pready |=> psel && penable && $stable(
-      paddr
-  ) && $stable(
-      pwrite
-  ) && $stable(
-      pwdata
-  ) && $stable(
-      pstrb
+      access_fields
   ))
   else $error("APB access changed before completion");
 
