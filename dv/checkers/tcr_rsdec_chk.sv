@@ -83,6 +83,7 @@ module tcr_rsdec_chk
 
   localparam longint FIRST_BEAT_DELAY = longint'(LATENCY_L) - longint'(LAST_REF_DELAY);
   localparam longint DECODE_MARGIN = 32;
+  localparam int unsigned BEAT_COUNT_W = 16;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -95,7 +96,7 @@ module tcr_rsdec_chk
   logic                                    accept;
   logic                                    stalled;
   logic                                    tlast_accepted;
-  logic   [                          15:0] beat_count;
+  logic   [              BEAT_COUNT_W-1:0] beat_count;
   logic                                    first_shown;
   longint                                  first_due;
   logic   [               STS_COUNT_W-1:0] held_corrected;
@@ -125,7 +126,7 @@ module tcr_rsdec_chk
       stalled        <= m_axis_tvalid & ~m_axis_tready;
       tlast_accepted <= accept & m_axis_tlast;
       if (accept) begin
-        beat_count <= m_axis_tlast ? '0 : beat_count + 16'd1;
+        beat_count <= m_axis_tlast ? '0 : beat_count + BEAT_COUNT_W'(1);
       end
       if (accept && beat_count == '0) begin
         held_fail      <= sts_fail;
@@ -157,13 +158,13 @@ module tcr_rsdec_chk
 
   a_payload_held :
   assert property (disable iff (!rst_n)
-      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && payload == $past(
+      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
       payload
   ))
   else $error("AXI4-Stream payload or status changed while stalled");
 
   a_sector_beats :
-  assert property (disable iff (!rst_n) accept |-> m_axis_tlast == (beat_count == 16'(SECTOR_BEATS - 1)))
+  assert property (disable iff (!rst_n) accept |-> m_axis_tlast == (beat_count == BEAT_COUNT_W'(SECTOR_BEATS - 1)))
   else $error("tlast not on beat %0d of the sector", SECTOR_BEATS - 1);
 
   a_status_held :
