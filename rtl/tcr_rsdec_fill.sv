@@ -47,6 +47,7 @@ module tcr_rsdec_fill
   logic [       SLOT_DATA_W-1:0] word_buf;
   logic [       SLOT_DATA_W-1:0] merged;
 
+  // The first stream bit of a symbol is ten times its index, made of two shifts.
   assign bit_pos = BIT_POS_W'({st_index, 3'b000}) + BIT_POS_W'({st_index, 1'b0});
   assign offset = bit_pos[OFFSET_W-1:0];
   assign word = bit_pos[BIT_POS_W-1:OFFSET_W];
