@@ -65,8 +65,8 @@ module tcr_det_table
   // Every field is taken on the start word, so the snapshot may change after it. Filter 0's
   // coefficients go straight to the ISI multipliers, so only the later filters are kept here.
   logic [FILTERS-1:1][FILTER_TAPS-1:0][DET_COEF_W-1:0] coef;
-  logic signed [RESP_W-1:0] resp[RESP_TAPS];
-  logic signed [DET_THR_W-1:0] boundary_thr[CASES][BOUNDARIES];
+  logic signed [RESP_W-1:0] response[RESP_TAPS];
+  logic signed [DET_THR_W-1:0] boundary_threshold[CASES][BOUNDARIES];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -104,11 +104,12 @@ module tcr_det_table
   always_ff @(posedge clk) begin
     if (start) begin
       for (int i = 0; i < RESP_TAPS; i++) begin
-        resp[i] <= $signed(snapshot[F_RESP+RESP_W*i+:RESP_W]);
+        response[i] <= $signed(snapshot[F_RESP+RESP_W*i+:RESP_W]);
       end
       for (int c = 0; c < CASES; c++) begin
         for (int b = 0; b < BOUNDARIES; b++) begin
-          boundary_thr[c][b] <= $signed(snapshot[F_DET_THR+DET_THR_W*(BOUNDARIES*c+b)+:DET_THR_W]);
+          boundary_threshold[c][b] <=
+              $signed(snapshot[F_DET_THR+DET_THR_W*(BOUNDARIES*c+b)+:DET_THR_W]);
         end
       end
     end
@@ -141,7 +142,7 @@ module tcr_det_table
       for (int i = 1; i <= SPAN; i++) begin
         for (int j = 0; j < FILTER_TAPS; j++) begin
           if (i + j < RESP_TAPS) begin
-            product_q[i-1][j] <= coef_product($signed(step_coef[j]), resp[i+j]);
+            product_q[i-1][j] <= coef_product($signed(step_coef[j]), response[i+j]);
           end else begin
             product_q[i-1][j] <= '0;
           end
@@ -213,7 +214,7 @@ module tcr_det_table
   always_comb begin
     for (int x = 0; x < HYPS_PER_STEP; x++) begin
       for (int b = 0; b < BOUNDARIES; b++) begin
-        entry[x][b] = (SUM_W'(boundary_thr[x][b]) <<< DET_COEF_FRAC)
+        entry[x][b] = (SUM_W'(boundary_threshold[x][b]) <<< DET_COEF_FRAC)
             + half_isi_q[x][boundary_filter(b)][0] + half_isi_q[x][boundary_filter(b)][1];
       end
     end
