@@ -11,6 +11,7 @@ module tcr_regs_chk
     input logic                    pwrite,
     input logic [  APB_DATA_W-1:0] pwdata,
     input logic [APB_DATA_W/8-1:0] pstrb,
+    input logic [             2:0] pprot,
     input logic                    pready,
     input logic                    pslverr,
     // snapshot
@@ -40,13 +41,13 @@ module tcr_regs_chk
 
   logic selected_valid;
   logic waiting;  // access phase not yet completed
-  logic [APB_ADDR_W+APB_DATA_W+APB_DATA_W/8:0] access_fields;
+  logic [$bits({paddr, pwrite, pwdata, pstrb, pprot})-1:0] access_fields;
 
   default clocking cb @(posedge clk);
   endclocking
 
   assign selected_valid = zone_valid[zone_sel];
-  assign access_fields  = {paddr, pwrite, pwdata, pstrb};
+  assign access_fields  = {paddr, pwrite, pwdata, pstrb, pprot};
 
   // APB
   a_pready_in_reset :
@@ -173,6 +174,7 @@ bind tcr_regs tcr_regs_chk u_regs_chk (
     .pwrite       (pwrite),
     .pwdata       (pwdata),
     .pstrb        (pstrb),
+    .pprot        (pprot),
     .pready       (pready),
     .pslverr      (pslverr),
     .snap_req     (snap.req),
