@@ -2,20 +2,20 @@
 module tcr_det_table
   import tcr_pkg::*;
 #(
-    parameter int unsigned ENTRY_W = FILT_W + 1
+    parameter  int unsigned ENTRY_W = FILT_W + 1,
+    localparam int unsigned CASES   = 2            // constellation cases, by the last decision
 ) (
     input logic clk,
     input logic rst_n,
     input logic start,  // latch the snapshot and expand
     input logic [SNAP_W-1:0] snapshot,
     output logic [LANES-1:0][FILTERS-1:0][FILTER_TAPS-1:0][DET_COEF_W-1:0] filter_coef,  // per lane
-    output logic [1:0][DTAB_W-1:0] dtab,
+    output logic [CASES-1:0][DTAB_W-1:0] dtab,
     output logic [LANES-1:0][BOUNDARIES-1:0][REL_SCALE_W-1:0] rel_scale,  // a copy for each lane
     output logic [REL_SHIFT_W-1:0] rel_shift,
     output logic [HYPS-1:0][BOUNDARIES-1:0][ENTRY_W-1:0] threshold
 );
 
-  localparam int unsigned CASES = 2;
   localparam int unsigned SPAN = 4;  // feedback decisions in a hypothesis
   localparam int unsigned HYPS_PER_STEP = 2;
   localparam int unsigned TABLE_STEPS = HYPS / HYPS_PER_STEP;
@@ -62,10 +62,11 @@ module tcr_det_table
   end
 
   // SECTOR FIELDS
-  // Every field is taken on the start word, so the snapshot may change after it.
-  logic [FILTERS-1:0][FILTER_TAPS-1:0][DET_COEF_W-1:0] coef;
-  logic signed [RESP_W-1:0] resp[RESP_TAPS];
-  logic signed [DET_THR_W-1:0] boundary_thr[CASES][BOUNDARIES];
+  // Every field is taken on the start word, so the snapshot may change after it. Filter 0's
+  // coefficients go straight to the ISI multipliers, so only the later filters are kept here.
+  logic [FILTERS-1:1][FILTER_TAPS-1:0][DET_COEF_W-1:0] coef;
+  logic signed [RESP_W-1:0] response[RESP_TAPS];
+  logic signed [DET_THR_W-1:0] boundary_threshold[CASES][BOUNDARIES];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -73,7 +74,7 @@ module tcr_det_table
       dtab      <= '0;
       rel_shift <= '0;
     end else if (start) begin
-      coef      <= snapshot[F_DET_Q+:FILTERS*FILTER_TAPS*DET_COEF_W];
+      coef      <= snapshot[F_DET_Q+FILTER_TAPS*DET_COEF_W+:(FILTERS-1)*FILTER_TAPS*DET_COEF_W];
       dtab      <= snapshot[F_DTAB+:CASES*DTAB_W];
       rel_shift <= snapshot[F_REL_SHIFT+:REL_SHIFT_W];
     end
@@ -103,11 +104,12 @@ module tcr_det_table
   always_ff @(posedge clk) begin
     if (start) begin
       for (int i = 0; i < RESP_TAPS; i++) begin
-        resp[i] <= $signed(snapshot[F_RESP+RESP_W*i+:RESP_W]);
+        response[i] <= $signed(snapshot[F_RESP+RESP_W*i+:RESP_W]);
       end
       for (int c = 0; c < CASES; c++) begin
         for (int b = 0; b < BOUNDARIES; b++) begin
-          boundary_thr[c][b] <= $signed(snapshot[F_DET_THR+DET_THR_W*(BOUNDARIES*c+b)+:DET_THR_W]);
+          boundary_threshold[c][b] <=
+              $signed(snapshot[F_DET_THR+DET_THR_W*(BOUNDARIES*c+b)+:DET_THR_W]);
         end
       end
     end
@@ -140,7 +142,7 @@ module tcr_det_table
       for (int i = 1; i <= SPAN; i++) begin
         for (int j = 0; j < FILTER_TAPS; j++) begin
           if (i + j < RESP_TAPS) begin
-            product_q[i-1][j] <= coef_product($signed(step_coef[j]), resp[i+j]);
+            product_q[i-1][j] <= coef_product($signed(step_coef[j]), response[i+j]);
           end else begin
             product_q[i-1][j] <= '0;
           end
@@ -212,7 +214,7 @@ module tcr_det_table
   always_comb begin
     for (int x = 0; x < HYPS_PER_STEP; x++) begin
       for (int b = 0; b < BOUNDARIES; b++) begin
-        entry[x][b] = (SUM_W'(boundary_thr[x][b]) <<< DET_COEF_FRAC)
+        entry[x][b] = (SUM_W'(boundary_threshold[x][b]) <<< DET_COEF_FRAC)
             + half_isi_q[x][boundary_filter(b)][0] + half_isi_q[x][boundary_filter(b)][1];
       end
     end

@@ -58,7 +58,8 @@ module tcr_regs_apb
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_TIMEOUT = 14'h090;
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_OVERRUN = 14'h094;
   localparam logic [APB_ADDR_W-1:0] ADDR_CNT_ABORT = 14'h098;
-  localparam logic [1:0] WINDOW_ZONE = 2'b01;  // 0x1000 to 0x1FFF
+  localparam int unsigned WINDOW_W = 2;
+  localparam logic [WINDOW_W-1:0] WINDOW_ZONE = 2'b01;  // 0x1000 to 0x1FFF
 
   // FIELDS AND RESET VALUES
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h5443_5244;
@@ -74,6 +75,10 @@ module tcr_regs_apb
   localparam int unsigned ERASE_THR_EDC = 0;
   localparam int unsigned ERASE_THR_LOW = 4;
   localparam int unsigned ERASE_CAP = 8;
+  localparam int unsigned FREEZE_TIMING = 0;
+  localparam int unsigned FREEZE_GAIN = 1;
+  localparam int unsigned FREEZE_DC = 2;
+  localparam int unsigned FREEZE_LMS = 3;
 
   // COUNTER INDICES
   localparam int unsigned COUNTERS = 7;
@@ -132,7 +137,7 @@ module tcr_regs_apb
   endfunction
 
   typedef struct packed {
-    logic [1:0]                      window;
+    logic [WINDOW_W-1:0]             window;
     logic                            bank_active;
     logic [ZONE_RAM_ADDR_W-1:0]      word;         // 4z + w
     logic [PART_W-1:0]               part;
@@ -295,10 +300,10 @@ module tcr_regs_apb
   assign cfg.erase_thr_edc = erase_cfg_q[ERASE_THR_EDC+:REL_W];
   assign cfg.erase_thr_low = erase_cfg_q[ERASE_THR_LOW+:REL_W];
   assign cfg.erase_cap = erase_cfg_q[ERASE_CAP+:ERASE_CNT_W];
-  assign cfg.freeze_timing = loop_cfg_q[0];
-  assign cfg.freeze_gain = loop_cfg_q[1];
-  assign cfg.freeze_dc = loop_cfg_q[2];
-  assign cfg.freeze_lms = loop_cfg_q[3];
+  assign cfg.freeze_timing = loop_cfg_q[FREEZE_TIMING];
+  assign cfg.freeze_gain = loop_cfg_q[FREEZE_GAIN];
+  assign cfg.freeze_dc = loop_cfg_q[FREEZE_DC];
+  assign cfg.freeze_lms = loop_cfg_q[FREEZE_LMS];
 
   // COMMIT
   // W1S acts on the full write, whatever the strobes.

@@ -2,46 +2,52 @@
 module tcr_regs_chk
   import tcr_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
+    input logic                    clk,
+    input logic                    rst_n,
     // APB4
-    input logic [APB_ADDR_W-1:0] paddr,
-    input logic                  psel,
-    input logic                  penable,
-    input logic                  pwrite,
-    input logic [APB_DATA_W-1:0] pwdata,
-    input logic                  pready,
-    input logic                  pslverr,
+    input logic [  APB_ADDR_W-1:0] paddr,
+    input logic                    psel,
+    input logic                    penable,
+    input logic                    pwrite,
+    input logic [  APB_DATA_W-1:0] pwdata,
+    input logic [APB_DATA_W/8-1:0] pstrb,
+    input logic [             2:0] pprot,
+    input logic                    pready,
+    input logic                    pslverr,
     // snapshot
-    input logic                  snap_req,
-    input logic                  snap_ready,
-    input logic                  snap_error,
-    input logic [    ZONE_W-1:0] zone_sel,
-    input logic [     ZONES-1:0] zone_valid,
+    input logic                    snap_req,
+    input logic                    snap_ready,
+    input logic                    snap_error,
+    input logic [      ZONE_W-1:0] zone_sel,
+    input logic [       ZONES-1:0] zone_valid,
     // zone table engine
-    input logic                  init_done,
-    input logic [     ZONES-1:0] pending,
-    input logic                  copy_end,
-    input logic                  snap_end,
-    input logic [    ZONE_W-1:0] op_zone,
-    input logic                  snap_wait,
-    input logic [     ZONES-1:0] copy_eligible,
-    input logic                  apb_start,
-    input logic                  apb_busy,
-    input logic                  transfer_busy,
-    input logic                  shadow_ce,
-    input logic                  shadow_we,
-    input logic                  active_ce,
-    input logic                  active_we
+    input logic                    init_done,
+    input logic [       ZONES-1:0] pending,
+    input logic                    copy_end,
+    input logic                    snap_end,
+    input logic [      ZONE_W-1:0] op_zone,
+    input logic                    snap_wait,
+    input logic [       ZONES-1:0] copy_eligible,
+    input logic                    apb_start,
+    input logic                    apb_req,
+    input logic                    apb_done,
+    input logic                    apb_busy,
+    input logic                    transfer_busy,
+    input logic                    shadow_ce,
+    input logic                    shadow_we,
+    input logic                    active_ce,
+    input logic                    active_we
 );
 
   logic selected_valid;
   logic waiting;  // access phase not yet completed
+  logic [$bits({paddr, pwrite, pwdata, pstrb, pprot})-1:0] access_fields;
 
   default clocking cb @(posedge clk);
   endclocking
 
   assign selected_valid = zone_valid[zone_sel];
+  assign access_fields  = {paddr, pwrite, pwdata, pstrb, pprot};
 
   // APB
   a_pready_in_reset :
@@ -66,11 +72,7 @@ module tcr_regs_chk
 
   a_access_held :
   assert property (disable iff (!rst_n) psel && penable && !pready |=> psel && penable && $stable(
-      paddr
-  ) && $stable(
-      pwrite
-  ) && $stable(
-      pwdata
+      access_fields
   ))
   else $error("APB access changed before completion");
 
@@ -134,6 +136,11 @@ module tcr_regs_chk
       apb_start |-> init_done && !snap_wait && !snap_req && copy_eligible == '0)
   else $error("APB access started ahead of a snapshot or a copy");
 
+  // The register file keeps its request up until the table answers.
+  a_apb_request_held :
+  assert property (disable iff (!rst_n) apb_busy || apb_done |-> apb_req)
+  else $error("zone table access lost its request before completion");
+
   a_ram_idle_in_reset :
   assert property (!rst_n |-> !shadow_ce && !active_ce)
   else $error("zone table RAM enabled in reset");
@@ -166,6 +173,8 @@ bind tcr_regs tcr_regs_chk u_regs_chk (
     .penable      (penable),
     .pwrite       (pwrite),
     .pwdata       (pwdata),
+    .pstrb        (pstrb),
+    .pprot        (pprot),
     .pready       (pready),
     .pslverr      (pslverr),
     .snap_req     (snap.req),
@@ -181,6 +190,8 @@ bind tcr_regs tcr_regs_chk u_regs_chk (
     .snap_wait    (u_zone.snap_wait_q),
     .copy_eligible(u_zone.copy_eligible),
     .apb_start    (u_zone.apb_start),
+    .apb_req      (u_zone.apb_req),
+    .apb_done     (u_zone.apb_done),
     .apb_busy     (u_zone.apb_busy),
     .transfer_busy(u_zone.transfer_busy),
     .shadow_ce    (u_zone.shadow_ce),

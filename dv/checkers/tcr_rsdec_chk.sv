@@ -1,10 +1,14 @@
-// Bound checker for the RS decoder: AXI4-Stream rules, slot ownership and the decode schedule.
+// Bound checker of the RS decoder.
 module tcr_rsdec_chk
   import tcr_pkg::*;
 #(
     parameter int unsigned SLOT_IDX_W = $clog2(SLOTS),
     parameter int unsigned CORR_CYCLES = 920,
-    parameter int unsigned COUNT_W = $clog2(RS_PARITY + 1)
+    parameter int unsigned COUNT_W = $clog2(RS_PARITY + 1),
+    parameter int unsigned OUT_FIFO_DEPTH = 2,
+    parameter int unsigned OUT_PTR_W = $clog2(OUT_FIFO_DEPTH),
+    parameter int unsigned OUT_COUNT_W = $clog2(OUT_FIFO_DEPTH + 1),
+    parameter int unsigned FIX_BANKS = 2
 ) (
     input logic                                                  clk,
     input logic                                                  rst_n,
@@ -26,8 +30,8 @@ module tcr_rsdec_chk
     input logic [      SLOTS-1:0]                                decoded,
     input logic [ SLOT_IDX_W-1:0]                                head,
     input logic [      SLOTS-1:0]                                alloc,
-    input logic                                                  lr_take,
-    input logic [ SLOT_IDX_W-1:0]                                lr_slot,
+    input logic                                                  last_ref_take,
+    input logic [ SLOT_IDX_W-1:0]                                last_ref_slot,
     input logic                                                  cur_valid,
     input logic                                                  next_valid,
     input logic                                                  st_valid,
@@ -43,6 +47,12 @@ module tcr_rsdec_chk
     input logic [ SLOT_IDX_W-1:0]                                out_rd_slot,
     input logic                                                  out_rd_active,
     input logic [      SLOTS-1:0]                                read_done,
+    // output word FIFO
+    input logic                                                  out_fifo_push,
+    input logic                                                  out_fifo_pop,
+    input logic [OUT_COUNT_W-1:0]                                out_fifo_count,
+    input logic [  OUT_PTR_W-1:0]                                out_fifo_write_ptr,
+    input logic [  OUT_PTR_W-1:0]                                out_fifo_read_ptr,
     // erasure lists
     input logic                                                  sector_done,
     input logic [INTERLEAVES-1:0][ERASE_CNT_W-1:0]               erase_count,
@@ -59,27 +69,34 @@ module tcr_rsdec_chk
     input logic                                                  chien_scanning,
     input logic                                                  root_push,
     input logic [      COUNT_W:0]                                root_fill,
+    input logic                                                  root_pop,
+    input logic [    COUNT_W-1:0]                                root_count,
+    input logic [    COUNT_W-1:0]                                root_drain,
     input logic                                                  fix_store,
     input logic [    COUNT_W-1:0]                                fix_count,
+    input logic                                                  fix_pop,
+    input logic [    COUNT_W-1:0]                                fix_work_count,
+    input logic [  FIX_BANKS-1:0][    COUNT_W-1:0]               fix_bank_count,
     input logic                                                  fix_idle,
     input logic                                                  fix_op_busy
 );
 
   localparam longint FIRST_BEAT_DELAY = longint'(LATENCY_L) - longint'(LAST_REF_DELAY);
   localparam longint DECODE_MARGIN = 32;
+  localparam int unsigned BEAT_COUNT_W = 16;
 
   default clocking cb @(posedge clk);
   endclocking
 
   // CYCLE STAMPS
   longint                                  cycle;
-  longint                                  lr_cycle       [SLOTS];
-  logic   [                     SLOTS-1:0] lr_seen;
+  longint                                  last_ref_cycle [SLOTS];
+  logic   [                     SLOTS-1:0] last_ref_seen;
   logic                                    decoding;
   logic                                    accept;
   logic                                    stalled;
   logic                                    tlast_accepted;
-  logic   [                          15:0] beat_count;
+  logic   [              BEAT_COUNT_W-1:0] beat_count;
   logic                                    first_shown;
   longint                                  first_due;
   logic   [               STS_COUNT_W-1:0] held_corrected;
@@ -94,12 +111,12 @@ module tcr_rsdec_chk
     m_axis_tdata, m_axis_tlast, sts_fail, sts_corrected, sts_erasures, sts_seq, sts_overrun_before
   };
   assign first_shown = m_axis_tvalid && beat_count == '0 && !stalled;
-  assign first_due = lr_cycle[head] + FIRST_BEAT_DELAY;
+  assign first_due = last_ref_cycle[head] + FIRST_BEAT_DELAY;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cycle          <= '0;
-      lr_seen        <= '0;
+      last_ref_seen  <= '0;
       decoding       <= 1'b0;
       stalled        <= 1'b0;
       tlast_accepted <= 1'b0;
@@ -109,7 +126,7 @@ module tcr_rsdec_chk
       stalled        <= m_axis_tvalid & ~m_axis_tready;
       tlast_accepted <= accept & m_axis_tlast;
       if (accept) begin
-        beat_count <= m_axis_tlast ? '0 : beat_count + 16'd1;
+        beat_count <= m_axis_tlast ? '0 : beat_count + BEAT_COUNT_W'(1);
       end
       if (accept && beat_count == '0) begin
         held_fail      <= sts_fail;
@@ -125,10 +142,10 @@ module tcr_rsdec_chk
       end
       for (int s = 0; s < SLOTS; s++) begin
         if (alloc[s]) begin
-          lr_seen[s] <= 1'b0;
-        end else if (lr_take && lr_slot == SLOT_IDX_W'(s)) begin
-          lr_seen[s]  <= 1'b1;
-          lr_cycle[s] <= cycle;
+          last_ref_seen[s] <= 1'b0;
+        end else if (last_ref_take && last_ref_slot == SLOT_IDX_W'(s)) begin
+          last_ref_seen[s]  <= 1'b1;
+          last_ref_cycle[s] <= cycle;
         end
       end
     end
@@ -141,13 +158,13 @@ module tcr_rsdec_chk
 
   a_payload_held :
   assert property (disable iff (!rst_n)
-      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && payload == $past(
+      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
       payload
   ))
   else $error("AXI4-Stream payload or status changed while stalled");
 
   a_sector_beats :
-  assert property (disable iff (!rst_n) accept |-> m_axis_tlast == (beat_count == 16'(SECTOR_BEATS - 1)))
+  assert property (disable iff (!rst_n) accept |-> m_axis_tlast == (beat_count == BEAT_COUNT_W'(SECTOR_BEATS - 1)))
   else $error("tlast not on beat %0d of the sector", SECTOR_BEATS - 1);
 
   a_status_held :
@@ -164,26 +181,26 @@ module tcr_rsdec_chk
       cycle == first_due || (tlast_accepted && cycle > first_due))
   else $error("first beat in cycle %0d, due in cycle %0d", cycle, first_due);
 
-  a_first_beat_lr :
-  assert property (disable iff (!rst_n) first_shown |-> lr_seen[head])
+  a_first_beat_last_ref :
+  assert property (disable iff (!rst_n) first_shown |-> last_ref_seen[head])
   else $error("sector output without its last_ref");
 
   // DECODE SCHEDULE
   a_decode_margin :
   assert property (disable iff (!rst_n)
-      dec_post |-> cycle + DECODE_MARGIN <= lr_cycle[dec_slot] + FIRST_BEAT_DELAY)
+      dec_post |-> cycle + DECODE_MARGIN <= last_ref_cycle[dec_slot] + FIRST_BEAT_DELAY)
   else
     $error(
         "decode ended %0d cycles before the first beat",
-        lr_cycle[dec_slot] + FIRST_BEAT_DELAY - cycle
+        last_ref_cycle[dec_slot] + FIRST_BEAT_DELAY - cycle
     );
 
   a_handoff_idle :
   assert property (disable iff (!rst_n) st_done |-> !decoding)
   else $error("syndrome handoff while the decoder is busy");
 
-  a_done_after_lr :
-  assert property (disable iff (!rst_n) st_done |-> lr_seen[st_slot])
+  a_done_after_last_ref :
+  assert property (disable iff (!rst_n) st_done |-> last_ref_seen[st_slot])
   else $error("sector done before its last_ref");
 
   a_stream_depth :
@@ -247,9 +264,42 @@ module tcr_rsdec_chk
   assert property (disable iff (!rst_n) root_push |-> root_fill <= (COUNT_W + 1)'(RS_PARITY))
   else $error("root FIFO overflow");
 
+  a_root_pop :
+  assert property (disable iff (!rst_n) root_pop |-> root_drain < root_count)
+  else $error("root FIFO read while empty");
+
+  a_root_order :
+  assert property (disable iff (!rst_n) root_drain <= root_count)
+  else $error("root FIFO read pointer passed the write count");
+
   a_fix_fifo :
   assert property (disable iff (!rst_n) fix_store |-> fix_count < COUNT_W'(RS_PARITY))
   else $error("correction FIFO overflow");
+
+  a_fix_pop :
+  assert property (disable iff (!rst_n) fix_pop |-> fix_work_count != '0)
+  else $error("correction FIFO popped while empty");
+
+  for (genvar b = 0; b < FIX_BANKS; b++) begin : g_fix_bank
+    a_fix_count :
+    assert property (disable iff (!rst_n) fix_bank_count[b] <= COUNT_W'(RS_PARITY))
+    else $error("correction bank %0d holds more than %0d entries", b, RS_PARITY);
+  end
+
+  // OUTPUT WORD FIFO
+  a_out_fifo_push :
+  assert property (disable iff (!rst_n) out_fifo_push |-> out_fifo_count < OUT_COUNT_W'(OUT_FIFO_DEPTH))
+  else $error("output word FIFO pushed while full");
+
+  a_out_fifo_pop :
+  assert property (disable iff (!rst_n) out_fifo_pop |-> out_fifo_count != '0)
+  else $error("output word FIFO popped while empty");
+
+  a_out_fifo_count :
+  assert property (disable iff (!rst_n)
+      out_fifo_count <= OUT_COUNT_W'(OUT_FIFO_DEPTH)
+      && OUT_PTR_W'(out_fifo_count) == out_fifo_write_ptr - out_fifo_read_ptr)
+  else $error("output word FIFO count differs from its pointers");
 
   a_fix_slot :
   assert property (disable iff (!rst_n)
@@ -311,8 +361,8 @@ bind tcr_rsdec tcr_rsdec_chk #(
     .decoded           (decoded),
     .head              (head),
     .alloc             (u_ctrl.alloc),
-    .lr_take           (u_ctrl.lr_take),
-    .lr_slot           (u_ctrl.cur_slot),
+    .last_ref_take     (u_ctrl.last_ref_take),
+    .last_ref_slot     (u_ctrl.cur_slot),
     .cur_valid         (u_ctrl.cur_valid),
     .next_valid        (u_ctrl.next_valid),
     .st_valid          (st_valid),
@@ -327,6 +377,11 @@ bind tcr_rsdec tcr_rsdec_chk #(
     .out_rd_slot       (out_rd_slot),
     .out_rd_active     (u_out.rd_active),
     .read_done         (u_out.read_done),
+    .out_fifo_push     (u_out.push),
+    .out_fifo_pop      (u_out.pop),
+    .out_fifo_count    (u_out.fifo_count),
+    .out_fifo_write_ptr(u_out.fifo_wr),
+    .out_fifo_read_ptr (u_out.fifo_rd),
     .sector_done       (in.sector_done),
     .erase_count       (in.erase_count),
     .erase_pos         (in.erase_pos),
@@ -342,7 +397,13 @@ bind tcr_rsdec tcr_rsdec_chk #(
     .root_push         (u_corr.u_chien.way_valid),
     .root_fill         (u_corr.u_chien.fill_next),
     .fix_store         (u_corr.u_fix.store),
+    .root_pop          (u_corr.u_chien.pop),
+    .root_count        (u_corr.u_chien.fill),
+    .root_drain        (u_corr.u_chien.drain),
     .fix_count         (u_corr.u_fix.count[u_corr.u_fix.fill_bank]),
+    .fix_pop           (u_corr.u_fix.pop),
+    .fix_work_count    (u_corr.u_fix.count[u_corr.u_fix.work_bank]),
+    .fix_bank_count    (u_corr.u_fix.count),
     .fix_idle          (u_corr.u_fix.used == '0),
     .fix_op_busy       (u_corr.ram_en)
 );
