@@ -153,6 +153,13 @@ def run_one(row):
 
 
 def run(args):
+    # Every test command reaches the simulator through SIM and SIM_OPTS from the Makefile.
+    # Without them a test fails before it simulates, which would pass for a kill.
+    simulator = os.environ.get("SIM", "").split()
+    if not simulator or "SIM_OPTS" not in os.environ:
+        sys.exit("SIM and SIM_OPTS are not set: run the mutants through make")
+    if shutil.which(simulator[0]) is None:
+        sys.exit(f"simulator {simulator[0]} not found")
     rows = read_table(args.table)
     active = set(args.units.split(",")) if args.units else None
     chosen = [row for row in rows if active is None or row["unit"] in active]
