@@ -52,7 +52,7 @@ ber:
 sync-target:
 	mkdir -p $(BUILD)/model
 	$(CC) $(CFLAGS) -DTCR_SYNC_TARGET_MAIN -Idv/model -Isw -o $(BUILD)/model/sync_target $(MODEL_C) -lm
-	$(BUILD)/model/sync_target dv/tests/cases/zone_d20.hex
+	$(BUILD)/model/sync_target dv/tests/cases/zone_d20.hex profile
 
 unit-test:
 	BUILD=$(BUILD) scripts/run_unit.sh

@@ -1,12 +1,13 @@
-/* Every model C file is linked into the simulator and the self-tests, so the
-   program is compiled only with TCR_BER_MAIN defined. */
-#ifdef TCR_BER_MAIN
+/* The measurement is linked into make sync-target as well, and main only into
+   make ber, so every part is compiled only with one of their defines. */
+#if defined(TCR_BER_MAIN) || defined(TCR_SYNC_TARGET_MAIN)
 
 #include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
 
+#include "tcr_ber.h"
 #include "tcr_chan_track.h"
 #include "tcr_float.h"
 #include "tcr_code.h"
@@ -17,13 +18,11 @@
 #define TRACK_SEED 7
 #define DESIGN_SEED 1
 #define START_PHASE 0x4C0000 /* Q0.24 */
-#define TARGET_BER 1e-3
 #define EVENT_GAP 4          /* correct decisions that end an error event */
 #define EDC_BLOCK_BITS 205
 #define EDC_SPAN 4           /* blocks an event can reach */
 #define SNR_FIRST 22.0
 #define SNR_STEP 0.5
-#define SNR_POINTS 9
 
 typedef struct {
     long long bits;
@@ -35,6 +34,8 @@ typedef struct {
 } count_t;
 
 static long long track_bits;
+static twin_fields_t fields;
+static tcr_float_zone_t zone;
 static unsigned char *fixed_decision;
 static unsigned char *fixed_reliability;
 static unsigned char *float_decision;
@@ -124,46 +125,29 @@ static void measure(double snr, const twin_fields_t *fields, const tcr_float_zon
 static double crossing(const double *snr, const double *ber, int points)
 {
     for (int i = 0; i + 1 < points; i++) {
-        if (ber[i] >= TARGET_BER && ber[i + 1] < TARGET_BER && ber[i + 1] > 0.0) {
+        if (ber[i] >= TCR_BER_TARGET && ber[i + 1] < TCR_BER_TARGET && ber[i + 1] > 0.0) {
             double a = log10(ber[i]);
             double b = log10(ber[i + 1]);
-            return snr[i] + (snr[i + 1] - snr[i]) * (log10(TARGET_BER) - a) / (b - a);
+            return snr[i] + (snr[i + 1] - snr[i]) * (log10(TCR_BER_TARGET) - a) / (b - a);
         }
     }
     return NAN;
 }
 
-int main(int argc, char **argv)
+/* TRACK AND CURVE */
+int tcr_ber_open(const char *path)
 {
-    const char *path = argc > 1 ? argv[1] : "dv/tests/cases/zone_d20.hex";
     uint32_t part[TWIN_ZONE_PARTS];
     twin_zone_t packed;
-    twin_fields_t fields;
-    tcr_float_zone_t zone;
-    double snr[SNR_POINTS];
-    double ber_fixed[SNR_POINTS];
-    double ber_float[SNR_POINTS];
-    count_t fixed;
-    count_t real;
 
-    if (!tcr_float_load(path, part, &zone)) {
-        fprintf(stderr, "tcr_ber: cannot read zone case %s\n", path);
-        return 2;
-    }
+    if (!tcr_float_load(path, part, &zone))
+        return 0;
     memcpy(packed.part, part, sizeof packed.part);
     twin_fields_decode(&packed, &fields);
     fields.start_phase = START_PHASE;
-
     if (!zone.taps_given)
         tcr_float_design_equalizer(&zone, DESIGN_SEED);
-    printf("zone %s: density %g, delay %d\n", path, zone.density, zone.delay);
-    printf("real equalizer %s:", zone.taps_given ? "from the case file" : "designed at the case file's SNR");
-    for (int t = 0; t < 10; t++)
-        printf(" %.4f", zone.tap[t]);
-    printf("\nreal boundaries: %s\n",
-           zone.boundaries_given ? "from the case file" : "the zone's Q3.7 filters and thresholds");
 
-    /* track of back-to-back sectors */
     tcr_chan_reset(TRACK_SEED);
     tcr_chan_set_rate((double)fields.omega / 16777216.0, 0.0);
     tcr_chan_add_gap(300);
@@ -177,21 +161,61 @@ int main(int argc, char **argv)
     float_decision = malloc((size_t)track_bits);
     if (!fixed_decision || !fixed_reliability || !float_decision)
         abort();
+    return 1;
+}
 
-    printf("\n%8s %10s %10s %10s\n", "SNR dB", "bits", "fixed BER", "float BER");
-    for (int i = 0; i < SNR_POINTS; i++) {
-        snr[i] = SNR_FIRST + SNR_STEP * i;
-        measure(snr[i], &fields, &zone, &fixed, &real);
-        ber_fixed[i] = rate(&fixed);
-        ber_float[i] = rate(&real);
-        printf("%8.1f %10lld %10.3e %10.3e\n", snr[i], fixed.bits, ber_fixed[i], ber_float[i]);
+void tcr_ber_close(void)
+{
+    free(fixed_decision);
+    free(fixed_reliability);
+    free(float_decision);
+    fixed_decision = fixed_reliability = float_decision = NULL;
+}
+
+void tcr_ber_curve(tcr_ber_curve_t *curve)
+{
+    count_t fixed;
+    count_t real;
+
+    for (int i = 0; i < TCR_BER_POINTS; i++) {
+        curve->snr[i] = SNR_FIRST + SNR_STEP * i;
+        measure(curve->snr[i], &fields, &zone, &fixed, &real);
+        curve->fixed[i] = rate(&fixed);
+        curve->real[i] = rate(&real);
+        curve->bits = fixed.bits;
     }
+    curve->at_fixed = crossing(curve->snr, curve->fixed, TCR_BER_POINTS);
+    curve->at_float = crossing(curve->snr, curve->real, TCR_BER_POINTS);
+}
 
-    double at_fixed = crossing(snr, ber_fixed, SNR_POINTS);
-    double at_float = crossing(snr, ber_float, SNR_POINTS);
+#ifdef TCR_BER_MAIN
+int main(int argc, char **argv)
+{
+    const char *path = argc > 1 ? argv[1] : "dv/tests/cases/zone_d20.hex";
+    tcr_ber_curve_t curve;
+    count_t fixed;
+
+    if (!tcr_ber_open(path)) {
+        fprintf(stderr, "tcr_ber: cannot read zone case %s\n", path);
+        return 2;
+    }
+    printf("zone %s: density %g, delay %d\n", path, zone.density, zone.delay);
+    printf("real equalizer %s:", zone.taps_given ? "from the case file" : "designed at the case file's SNR");
+    for (int t = 0; t < 10; t++)
+        printf(" %.4f", zone.tap[t]);
+    printf("\nreal boundaries: %s\n",
+           zone.boundaries_given ? "from the case file" : "the zone's Q3.7 filters and thresholds");
+
+    tcr_ber_curve(&curve);
+    printf("\n%8s %10s %10s %10s\n", "SNR dB", "bits", "fixed BER", "float BER");
+    for (int i = 0; i < TCR_BER_POINTS; i++)
+        printf("%8.1f %10lld %10.3e %10.3e\n", curve.snr[i], curve.bits, curve.fixed[i], curve.real[i]);
+
+    double at_fixed = curve.at_fixed;
+    double at_float = curve.at_float;
     double gap = at_fixed - at_float;
     printf("\nSNR at BER %.0e: fixed point %.2f dB, floating point %.2f dB, gap %.2f dB (limit 0.20): %s\n",
-           TARGET_BER, at_fixed, at_float, gap, fabs(gap) <= 0.2 ? "PASS" : "FAIL");
+           TCR_BER_TARGET, at_fixed, at_float, gap, fabs(gap) <= 0.2 ? "PASS" : "FAIL");
 
     /* error events of the fixed-point detector at its own crossing */
     measure(at_fixed, &fields, &zone, &fixed, NULL);
@@ -212,10 +236,10 @@ int main(int argc, char **argv)
     printf("events that the EDC check of their block detects: %lld of %lld (%.1f%%)\n", fixed.detected, events,
            events ? 100.0 * (double)fixed.detected / (double)events : 0.0);
 
-    free(fixed_decision);
-    free(fixed_reliability);
-    free(float_decision);
+    tcr_ber_close();
     return isnan(gap) || fabs(gap) > 0.2;
 }
+
+#endif
 
 #endif

@@ -43,7 +43,7 @@ static uint32_t mark_levels(void)
 }
 
 /* The smaller of the NRZI distance and the NRZ distance to either polarity. */
-static int mark_distance(uint32_t nrzi, uint32_t levels)
+int twin_sync_distance(uint32_t nrzi, uint32_t levels)
 {
     uint32_t mark = mark_levels();
     int best = __builtin_popcount((nrzi ^ TWIN_SYNC_MARK) & MARK_MASK);
@@ -68,7 +68,7 @@ static int search_word(twin_read_t *read, int64_t first, int64_t word_last, int 
         last = word_last;
     if (ready) {
         for (int64_t end = first; end <= last; end++) {
-            int errors = mark_distance(window[end & 7], levels[end & 7]);
+            int errors = twin_sync_distance(window[end & 7], levels[end & 7]);
             if (errors < best_errors) {
                 best_errors = errors;
                 best = end;
