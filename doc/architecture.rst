@@ -82,6 +82,37 @@ The gearbox emits words that mix bits of two interpolation cycles. We carry the
 interpolation cycle per bit rather than a flag per word, because the lane of
 the last bit decides which cycle is its own.
 
+Sync mark
+---------
+
+We chose the mark for this detector. In 2,000 preambles at the SNR of BER
+1e-3, the former mark (0xB6CD58) was decided wrong 2 to 9 times as often as
+the middle of the data field, and only in its 1011011011 groups. Every missed
+mark had 5 to 17 NRZI bits wrong, as level errors every third bit through a
+group, each with reliability 15. These are the detector's long error events
+on 1T pulses at density 2.0, which neither reliabilities nor a third
+tolerated error catch. The other candidates were measured and ruled out:
+
+- The loops were settled when the mark arrived, in misses as in hits (phase
+  error rms 0.03 bit, frequency error rms 111 ppm, gain and DC within 2 LSB
+  of the zone), so neither their settling nor the change from acquisition to
+  tracking is the cause.
+- The preamble's 64 bits before the mark had at most 4.4e-4 errors per bit,
+  less than half the field's rate, so no error propagates from the preamble
+  into the mark.
+- The detector's cold start on its first ready word (6% errors over 64 bits)
+  dies out more than 300 bits before the mark.
+
+The mark is therefore free of adjacent transitions. Among such marks,
+0x94882A keeps a distance of 8 to every preamble window, which lets the
+correlator accept three errors. The price is that coded data looks more like
+the mark, so a window in the data field matches with a probability of 2.5e-3
+instead of 5e-5. This matters only after a missed mark, where it turns a
+timeout into a sector framed at a wrong bit, which then fails its CRC and is
+flagged. Marks with one or two isolated 1T pulses cut that rate by half or
+more, but missed 3 and 9 of the 2,000 preambles. ``make sync-target``
+prints these figures.
+
 Zone snapshot
 -------------
 

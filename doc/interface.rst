@@ -181,11 +181,15 @@ Preamble
    the writer; the nominal length is 512 bits.
 
 Sync mark
-   The NRZI pattern ``0xB6CD58`` (binary 1011 0110 1100 1101 0101 1000), sent
-   most significant bit first, following the last preamble level. Every
-   24-bit window that starts in the preamble and ends before the mark's last
-   bit differs from the mark in at least 8 NRZI bits, and from its NRZ levels
-   of either polarity in at least 5 bits.
+   The NRZI pattern ``0x94882A`` (binary 1001 0100 1000 1000 0010 1010), sent
+   most significant bit first, following the last preamble level. No two of
+   its transitions are adjacent and none of its runs without a transition is
+   longer than 5 bits, so the detector sees no 1T pulse in it. Every 24-bit
+   window that starts in the preamble, at any of its four phases, and ends
+   before the mark's last bit differs from the mark in at least 8 NRZI bits
+   and from its NRZ levels of either polarity in at least 8 bits. A window
+   that ends 1 to 7 bits after the mark's last bit differs from the mark, over
+   the mark bits it holds, in at least 8 NRZI bits and 7 NRZ bits.
 
 Data field
    215 EDC blocks of 205 bits. A block is 40 modulation codewords of 5 bits
@@ -808,13 +812,14 @@ Search
    Let q be the qualification bit. The mark is searched at every end bit e with
    q < e ≤ q + ``SYNC_WINDOW``, so the window's last bit is included. The
    distance at e is the smallest of three counts: the bits in which the NRZI
-   of the decisions x_{e-23} ... x_e (x_k = a_k XOR a_{k-1}) differ from
-   ``0xB6CD58``, and the bits in which the decisions a_{e-23} ... a_e differ
+   of the decisions x_{e-23} ... x_e (x_k = a_k XOR a_{k-1}) differ from the
+   mark, and the bits in which the decisions a_{e-23} ... a_e differ
    from the mark's NRZ levels written after a level of 0, or from their
    complement (the first bit against the most significant bit in each case).
-   The mark matches at e if the distance is at most 2, so two decision errors
-   anywhere in the mark, or a run of decision errors, still find it at the
-   exact bit. Where several end bits of one word match, the one with the
+   The mark matches at e if the distance is at most 3, so three decision
+   errors anywhere in the mark, or a run of decision errors, still find it at
+   the exact bit, while a window over the preamble needs at least five errors
+   to match. Where several end bits of one word match, the one with the
    smallest distance is taken, then the earliest. If no end bit in the window
    matches, the sector times out at bit q + window.
 
