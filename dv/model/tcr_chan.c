@@ -21,7 +21,7 @@
 #define FIELD_WORDS (BLOCKS * (BLOCK_WORDS + 1))
 #define FIELD_BITS (FIELD_WORDS * WORD_BITS)
 #define MARK_BITS 24
-#define MARK_PATTERN 0xB6CD58u
+#define MARK_PATTERN 0x94882Au
 
 /* CHANNEL */
 #define TAIL_BITS 64 /* transitions farther away than this are left out of a sample */
@@ -176,12 +176,13 @@ static int nibble_of(const struct sector *s, int v)
     return value;
 }
 
-/* Mark bits flipped by corrupt_mark, counted from the first mark bit. The 13
+/* Mark bits flipped by corrupt_mark, counted from the first mark bit. The 8
    transitions of the mark come first, because removing a transition never
-   makes three in a row, so a mark with up to 13 errors still obeys the MTR
-   rule and an MTR detector reads it back as written. */
-static const int mark_flip_order[MARK_BITS] = {3, 13, 8, 19, 0, 15, 5, 20, 9, 2, 17, 12, 6,
-                                               10, 22, 4, 16, 1, 18, 7, 23, 11, 14, 21};
+   makes three in a row, so a mark with up to 8 errors still obeys the MTR
+   rule and an MTR detector reads it back as written. Their order gives a
+   mark distance of exactly k for k = 1 to 5 flips. */
+static const int mark_flip_order[MARK_BITS] = {3, 0, 8, 5, 12, 18, 20, 22, 1, 2, 4, 6,
+                                               7, 9, 10, 11, 13, 14, 15, 16, 17, 19, 21, 23};
 
 static unsigned int mark_error(int flips)
 {

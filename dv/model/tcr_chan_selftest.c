@@ -8,7 +8,7 @@
 #include "tcr_model.h"
 #include "tcr_rs.h"
 
-#define MARK_PATTERN 0xB6CD58u
+#define MARK_PATTERN 0x94882Au
 #define FIELD_WORDS 8815
 #define BLOCKS 215
 #define SECTOR_SYMBOLS 3440
@@ -235,7 +235,7 @@ static void test_faults(void)
     for (int flips = 0; flips <= 24; flips++) {
         tcr_chan_corrupt_mark(0, flips);
         check(ones(mark_read(0) ^ MARK_PATTERN) == flips, "mark with %d flips", flips);
-        if (flips <= 13)
+        if (flips <= 8)
             check(mtr_violations(tcr_chan_sector_bit(0, 0) + 1, tcr_chan_sector_bit(0, 3)) == 0,
                   "MTR with %d mark flips", flips);
     }

@@ -747,7 +747,7 @@ static void run_read(const uint32_t *part, const plan_t *plan)
     if (plan->stall)
         bench.stall_until = last_tap[1] + LATENCY + 200;
 
-    int searched = (bench.zone_valid >> plan->zone_first & 1) && plan->mark_flips <= 2;
+    int searched = (bench.zone_valid >> plan->zone_first & 1) && plan->mark_flips <= TWIN_SYNC_MAX_ERR;
     for (int s = 0; s < plan->sectors && searched; s++) {
         if (last_tap[s] >= gate_low)
             break;
@@ -802,7 +802,7 @@ static void expect_counts(const char *name, const int *want)
     check(tcr_twin_pending() == 0, what, tcr_twin_pending(), 0);
 }
 
-static int run_suite(uint32_t *part, const char *source, int mtr_detector)
+static int run_suite(uint32_t *part, const char *source)
 {
     static const plan_t single = {.sectors = 1, .seed = 1};
     static const plan_t three = {.sectors = 3, .seed = 2};
@@ -813,8 +813,8 @@ static int run_suite(uint32_t *part, const char *source, int mtr_detector)
     static const plan_t invalid_zone = {.sectors = 1, .seed = 7, .zone_first = 7, .zone_after = 7};
     static const plan_t overrun = {.sectors = 4, .seed = 8, .stall = 1};
     static const plan_t one_mark_error = {.sectors = 2, .seed = 10, .mark_flips = 1};
-    static const plan_t two_mark_errors = {.sectors = 2, .seed = 13, .mark_flips = 2};
-    static const plan_t three_mark_errors = {.sectors = 2, .seed = 11, .mark_flips = 3};
+    static const plan_t three_mark_errors = {.sectors = 2, .seed = 13, .mark_flips = 3};
+    static const plan_t four_mark_errors = {.sectors = 2, .seed = 11, .mark_flips = 4};
     static const plan_t invalid_word = {.sectors = 1, .seed = 12, .bad_word = 1};
     static const plan_t after_reset = {.sectors = 2, .seed = 9};
     static const plan_t symbol_errors = {.sectors = 2, .seed = 14, .errors = 1};
@@ -862,8 +862,8 @@ static int run_suite(uint32_t *part, const char *source, int mtr_detector)
     expect_counts("output stalled past both slots", (const int[]){16, 0, 15, 1, 1, 1});
     run_read(part, &one_mark_error);
     expect_counts("mark with one bit error", (const int[]){18, 0, 17, 1, 1, 1});
-    run_read(part, &three_mark_errors);
-    expect_counts("mark with three bit errors", (const int[]){18, 1, 17, 1, 1, 1});
+    run_read(part, &four_mark_errors);
+    expect_counts("mark with four bit errors", (const int[]){18, 1, 17, 1, 1, 1});
     run_read(part, &invalid_word);
     expect_counts("invalid codeword", (const int[]){19, 1, 18, 1, 1, 1});
     run_read(part, &symbol_errors);
@@ -875,12 +875,8 @@ static int run_suite(uint32_t *part, const char *source, int mtr_detector)
     run_read(part, &every_symbol);
     expect_counts("every symbol a candidate", (const int[]){25, 1, 24, 1, 1, 1});
 
-    /* Two flipped mark bits break the MTR rule, which only a detector that
-       ignores the code (the designed zone) reads back as written. */
-    if (!mtr_detector) {
-        run_read(part, &two_mark_errors);
-        expect_counts("mark with two bit errors", (const int[]){27, 1, 26, 1, 1, 1});
-    }
+    run_read(part, &three_mark_errors);
+    expect_counts("mark with three bit errors", (const int[]){27, 1, 26, 1, 1, 1});
 
     /* a reset between reads restarts the counts and the sequence number */
     for (int i = 0; i < 3; i++)
@@ -1125,7 +1121,7 @@ int main(int argc, char **argv)
         design_snr = 24.0;
         noisy_snr = 0.0;
         design_zone(part);
-        failures += run_suite(part, "designed zone", 0) != 0;
+        failures += run_suite(part, "designed zone") != 0;
     } else {
         for (int i = 1; i < argc && count < 64; i++)
             found[count++] = strdup(argv[i]);
@@ -1143,7 +1139,7 @@ int main(int argc, char **argv)
             uint32_t closed[ZONE_PARTS];
             memcpy(closed, part, sizeof closed);
             open_loop(part);
-            failures += run_suite(part, found[i], 1) != 0;
+            failures += run_suite(part, found[i]) != 0;
             failures += run_loop_suite(closed, found[i]) != 0;
         }
         free(found[i]);
