@@ -153,6 +153,10 @@ Tests
        in each gap before the request. The read is made at 100 dB and again
        at 26 dB, where the raw errors differ between the zones, so the twin
        comparison shows which zone each sector used.
+   * - mark_errors
+     - Two back-to-back sectors whose marks are written with 3 and 1 NRZI
+       errors. Three errors invert the levels over long stretches of the
+       mark, so only the NRZI distance finds it. Both sectors are delivered clean.
    * - mark_window_end
      - The smallest ``SYNC_WINDOW`` that finds the mark is bisected, each
        trial checked against the twin. The timing loop is frozen from each
@@ -160,7 +164,7 @@ Tests
        run of 48). With that window the sector is delivered clean, and with
        one bit less the read times out.
    * - timeout_gate_held
-     - A mark with 3 bit errors and the gate held through the next sector:
+     - A mark with 4 bit errors and the gate held through the next sector:
        one timeout, no mark, nothing delivered. A clean read follows.
    * - overrun
      - Ready held low until the fourth of five back-to-back marks: two
@@ -238,14 +242,20 @@ Tests
        the registers hold, equal the twin's while frozen, and match it again
        after the release.
    * - loop_after_timeout
-     - A mark with 3 bit errors times out after qualification, so tracking
+     - A mark with 4 bit errors times out after qualification, so tracking
        runs on to the gate fall. The loop registers at the quiet point must
        equal the twin's.
    * - sync_preambles
-     - 24 preambles at 24.06 dB with random phase and offset, each read
+     - 24 preambles at 24.21 dB with random phase and offset, each read
        falling about 300 bits into the data field. Marks, timeouts and
        ``SYNC_POS`` must equal the twin's, and the misses are listed
        (``+PREAMBLES=N`` runs more).
+   * - sync_replay
+     - The 18 preambles that missed the former mark 0xB6CD58 in ``make
+       sync-target`` at 24.06 dB, one per seed 1 to 18, replayed with their
+       seed, rise word, lead, phase and offset so that the ADC noise is the
+       same. Each must be framed within half a bit of the track's first data
+       bit, with events and ``SYNC_POS`` equal to the twin's.
    * - reset_phases
      - ``rst_n`` alone is pulsed for three cycles in the preamble, the mark
        search, the data field, the decode (600 cycles after c(k_last)) and
@@ -328,19 +338,33 @@ The five corner cases of the requirements are covered as follows.
 Sync target
 -----------
 
-``tcr_sync_target`` runs 2,000 reads through the twin alone at the SNR at
-which the zone's detector gives BER 1e-3 (24.06 dB for d20 from ``make
-ber``). Each read starts 4 to 24 bits into a 512-bit preamble at a random
-phase and an offset drawn uniformly within ±2,000 ppm, and ends 256 data bits
-after the mark. A mark counts when bit D was interpolated within half a bit of
-the track's first data bit and at most 16 of the next 256 data bits are wrong.
-Every miss is listed with its seed, phase and offset, and classed as no
-qualification, lock lost (bit phase error above 0.25 at the qualification),
-mark errors, or a mark at a wrong bit. The argument ``ideal`` reads on the bit
-centres at the zone's rate with the timing loop frozen, to separate the
-detector's own mark errors from the loops, and ``gap`` starts each read 8 to
-64 bits before the preamble. sync_preambles repeats a reduced set against the
-design.
+``tcr_sync_target`` first measures the SNR at which the floating-point model
+and the bit-exact chain give BER 1e-3, with the same track, seeds and code as
+``make ber``, and then runs 2,000 reads through the twin alone at each of the
+two. Each read starts 4 to 24 bits into a 512-bit preamble at a random phase
+and an offset drawn uniformly within ±2,000 ppm, and its rise sees the same
+ADC word of the channel's noise, so a read's noise depends on its seed alone.
+A read ends 256 data bits after the mark. A mark counts when bit D was
+interpolated within half a bit of the track's first data bit and at most 16 of
+the next 256 data bits are wrong. The target is judged at the floating-point
+model's SNR. Every miss is listed with its seed, lead, phase and offset, and
+classed as no qualification, lock lost (bit phase error above 0.25 at the
+qualification), mark errors, or a mark at a wrong bit.
+
+At the first SNR the program also prints the decision error rate by track bit
+from 64 bits before the mark to 256 bits after it, beside the rate in field
+bits 20,480 to 24,575 of every tenth read, and the timing phase and frequency
+error, gain and DC as the mark's last bit is decided. It counts the false
+matches at every other end bit of each search window, before and after the
+mark's last bit, and at every end bit of the field's middle window, and gives
+the exact match probability of a uniformly random window.
+
+Arguments select fewer reads (``preambles=``, ``first=``, ``seed=``), a given
+SNR (``snr=``), the rise word (``rise=``), reads on the bit centres with the
+timing loop frozen (``mode=ideal``) or starting 8 to 64 bits before the
+preamble (``mode=gap``), and the decisions of each read around the mark
+(``dump``). sync_preambles repeats a reduced set against the design, and
+sync_replay replays single reads.
 
 Running
 -------

@@ -22,8 +22,9 @@ Faults are applied to a stored sector, which is then written again:
 
 - A symbol fault XORs a disk symbol after encoding. The reported disk symbol
   includes it.
-- A mark fault flips a given number of mark bits in a fixed order. The 13
-  transitions come first, so up to 13 errors keep the MTR rule.
+- A mark fault flips a given number of mark bits in a fixed order. The 8
+  transitions come first, so up to 8 errors keep the MTR rule, and k flips
+  give a mark distance of exactly k for k up to 5.
 - A word fault replaces a field word (0 to 8,814, block i's parity word at
   41i + 40). Parity words that are not replaced are chosen from the written
   levels, so only a replaced parity word can fail an EDC check.
@@ -140,26 +141,35 @@ Measured targets
      - Result
      - Make target
    * - Sync at the exact bit, 2,000 preambles, random phase, ±2,000 ppm,
-       24.06 dB (BER 1e-3, zone d20)
+       floating-point model's SNR of BER 1e-3 measured in the run (24.21 dB,
+       zone d20)
      - at least 99.5%
-     - 99.10% (1,982), missed
+     - 100.00% (2,000)
+     - ``make sync-target``
+   * - The same at the bit-exact chain's SNR of BER 1e-3 (24.11 dB)
+     - not set
+     - 99.95% (1,999)
+     - ``make sync-target``
+   * - False mark matches per end bit, search windows before the mark's last
+       bit, and field bits 20,480 to 24,575
+     - not set
+     - 0 of 545,757, and 2.5e-3
      - ``make sync-target``
    * - SNR at BER 1e-3, bit-exact chain against the floating-point receiver,
        zone d20, 1,057,800 bits per point
      - within 0.2 dB
-     - 24.12 dB against 24.21 dB (0.10 dB better)
+     - 24.11 dB against 24.21 dB (0.10 dB better)
      - ``make ber``
    * - Error events that the EDC check detects, at BER 1e-3
      - not set
-     - 96.4%
+     - 96.1%
      - ``make ber``
    * - First beat after the last bit's last-tap cycle
      - fixed, at most 1,500
      - 1,344 in every test
      - ``make test``
 
-Every sync miss is a mark decided with more than two bit errors: the
-qualification never failed and the loop never lost lock in the run. The
-detector's error events at BER 1e-3 are often longer than three bits (68% by
-length), and a single such event in the 24 mark bits defeats a correlator that
-tolerates two errors.
+With the former mark (0xB6CD58, two errors tolerated) the same program gave
+99.15% at 24.21 dB and 98.95% at 24.12 dB, every miss a mark decided with 5
+to 17 NRZI bits wrong. The architecture notes give the cause. The one miss
+left at 24.11 dB (seed 101943) is a mark decided with 6 NRZI bits wrong.

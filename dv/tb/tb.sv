@@ -123,6 +123,8 @@ module tb;
   // which writes the later sectors at another phase.
   longint splice_at = NEVER;
   longint splice_words[];
+  // A replayed read puts its rise on a given ADC word of the channel's noise.
+  longint adc_shift = 0;
 
   function automatic bit ready_value(longint at);
     if (at >= stall_from && at < stall_until) return 1'b0;
@@ -141,7 +143,7 @@ module tb;
     rst_n <= !(cycle >= reset_from && cycle < reset_until);
     if (cycle >= splice_at && cycle - splice_at < longint'(splice_words.size()))
       adc_data <= 48'(splice_words[cycle-splice_at]);
-    else adc_data <= 48'(tcr_chan_adc_word(cycle));
+    else adc_data <= 48'(tcr_chan_adc_word(cycle + adc_shift));
     read_gate <= cycle >= gate_rise_at && cycle < gate_fall_at;
     zone_sel <= 4'(zone_now);
     m_axis_tready <= ready_value(cycle);
@@ -640,7 +642,8 @@ module tb;
 
     // Absolute ADC sample of a track bit's centre as the read sees it.
     function automatic real track_sample(longint track_bit);
-      return tcr_chan_bit_sample(track_bit) + (track_bit >= splice_bit ? splice_shift : 0.0);
+      return tcr_chan_bit_sample(track_bit) - 8.0 * real'(adc_shift) +
+          (track_bit >= splice_bit ? splice_shift : 0.0);
     endfunction
 
     // Last-tap cycle of the read bit that sits on a track bit with the loop
@@ -705,8 +708,10 @@ module tb;
 
     // Starts a read whose bit 0 falls lead bits into the preamble of sector
     // first. The zone's start phase is set to the read phase first. The rise
-    // waits for the block to be idle after the previous gate fall.
-    task automatic begin_read(int first, int zone, longint phase, int lead = -1, real offset = 0.0);
+    // waits for the block to be idle after the previous gate fall. With
+    // rise_word given, the rise sees the channel's ADC word of that index.
+    task automatic begin_read(int first, int zone, longint phase, int lead = -1, real offset = 0.0,
+                              longint rise_word = -1);
       real first_bit_sample;
       longint rise;
       if (lead < 0) lead = rng.range(4, 24);
@@ -714,6 +719,7 @@ module tb;
         set_zone(zone, with_phase(shadow_image[zone], phase));
       rise = cycle + 3;
       if (gate_fall_at != NEVER && rise < gate_fall_at + FLUSH + 2) rise = gate_fall_at + FLUSH + 2;
+      adc_shift = rise_word < 0 ? 0 : rise_word - rise;
       zone_plan.push_back('{cycle + 1, zone});
       current_read.rise = rise;
       current_read.first_track_bit = tcr_chan_sector_bit(first, 0) + longint'(lead);
@@ -726,7 +732,7 @@ module tb;
       tcr_chan_set_rate(real'(omega_q) / real'(FRAC_ONE), channel_ppm);
       first_bit_sample = 8.0 * real'(rise + START_DELAY) + real'(phase) / real'(FRAC_ONE) +
           (offset - real'(current_read.first_track_bit)) * current_read.step;
-      tcr_chan_render(first_bit_sample);
+      tcr_chan_render(first_bit_sample + 8.0 * real'(adc_shift));
       splice_at = NEVER;
       splice_bit = NEVER;
       splice_shift = 0.0;

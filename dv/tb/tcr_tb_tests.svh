@@ -25,6 +25,7 @@
         "eq_freeze": return 30_000;
         "loop_after_timeout": return 30_000;
         "sync_preambles": return 40_000;
+        "sync_replay": return 20_000;
         "reset_phases": return 90_000;
         "corner_mark_window": return 25_000;
         "corner_erasures_40": return 25_000;
@@ -104,14 +105,15 @@
     endtask
 
     // MARK ERRORS
-    // Two written NRZI errors in the mark invert the levels between them, so
-    // only the NRZI distance finds it; one error is found by either form.
+    // Three written NRZI errors invert the levels over long stretches of the
+    // mark, so only the NRZI distance finds it; one error is found by either
+    // form.
     task automatic test_mark_errors();
       bring_up();
       mark_start();
-      step = "marks with two and one written errors";
+      step = "marks with three and one written errors";
       lay_sectors(2);
-      tcr_chan_corrupt_mark(laid[0], 2);
+      tcr_chan_corrupt_mark(laid[0], MARK_ERRORS_FOUND);
       tcr_chan_corrupt_mark(laid[1], 1);
       read_all(0, phase_q);
       drain();
@@ -246,7 +248,7 @@
       mark_start();
       step = "timeout, gate held";
       lay_sectors(2);
-      tcr_chan_corrupt_mark(laid[0], 3);
+      tcr_chan_corrupt_mark(laid[0], MARK_ERRORS_FOUND + 1);
       begin_read(laid[0], 0, phase_q);
       end_read_after(laid[1]);
       drain();
@@ -679,7 +681,7 @@
 
       step = "timeout and abort counters";
       lay_sectors(2);
-      tcr_chan_corrupt_mark(laid[0], 3);
+      tcr_chan_corrupt_mark(laid[0], MARK_ERRORS_FOUND + 1);
       begin_read(laid[0], 0, phase_q);
       end_read_after(laid[0]);
       begin_read(laid[1], 0, phase_q);
@@ -736,7 +738,7 @@
           value = rng.range(1, 1023);
           tcr_chan_corrupt_symbol(laid[hit], symbol, value);
         end
-        if (rng.chance(10)) tcr_chan_corrupt_mark(laid[rng.range(0, count - 1)], 3);
+        if (rng.chance(10)) tcr_chan_corrupt_mark(laid[rng.range(0, count - 1)], MARK_ERRORS_FOUND + 1);
         begin_read(laid[0], zone, draw_phase());
         seq = seq_now();
         foreach (laid[i]) begin
@@ -1051,7 +1053,7 @@
       set_zone(0, with_phase(case_d20, phase_q));
     endtask
 
-    // A mark with three errors times out after qualification, so tracking
+    // A mark with four errors times out after qualification, so tracking
     // runs on to the gate fall. The loop acts only in the read's ADC words,
     // so the timing errors still due at the end are never applied.
     task automatic test_loop_after_timeout();
@@ -1059,7 +1061,7 @@
       mark_start();
       step = "timeout with tracking to the gate fall";
       lay_sectors(2);
-      tcr_chan_corrupt_mark(laid[0], 3);
+      tcr_chan_corrupt_mark(laid[0], MARK_ERRORS_FOUND + 1);
       begin_read(laid[0], 0, phase_q);
       end_read_after(laid[0]);
       if (tcr_twin_loop_settled()) fail("no timing error due after the read; the test misses its case");
@@ -1069,7 +1071,8 @@
     endtask
 
     // SYNC TARGET, REDUCED
-    // Preambles at a random phase and offset at the SNR of BER 1e-3, each a
+    // Preambles at a random phase and offset at the SNR of BER 1e-3 (24.21 dB
+    // as make sync-target measures it for the floating-point model), each a
     // read that falls about 300 bits into the data field. The mark must be found at
     // the exact bit as the twin predicts, SYNC_POS must hold the twin's D,
     // and misses are listed. The full count runs in the model alone.
@@ -1079,7 +1082,7 @@
       bring_up();
       mark_start();
       void'($value$plusargs("PREAMBLES=%d", count));
-      tcr_chan_set_channel(24.06, 2.0, 1.0, 0.0);
+      tcr_chan_set_channel(24.21, 2.0, 1.0, 0.0);
       for (int i = 0; i < count; i++) begin
         int found = all_events[EV_SYNC_FOUND];
         int timeouts = all_events[EV_SYNC_TIMEOUT];
@@ -1115,6 +1118,98 @@
       channel_ppm = 0.0;
       tcr_chan_set_channel(100.0, 2.0, 1.0, 0.0);
       drain();
+    endtask
+
+    // SYNC TARGET MISSES, REPLAYED
+    // The 18 preambles that missed the mark at 24.06 dB with the former mark
+    // 0xB6CD58, as make sync-target drew them: seed, the ADC word of the
+    // rise, and the lead, phase and offset that the program derives from the
+    // seed. The test seed picks the case. The read must frame at the exact
+    // bit with SYNC_POS as the twin predicts.
+    typedef struct {
+      int seed;
+      longint rise_word;
+    } replay_t;
+
+    localparam replay_t SYNC_REPLAYS[18] = '{
+        '{100280, 40322},
+        '{100298, 42911},
+        '{100304, 43775},
+        '{100528, 75899},
+        '{100604, 86796},
+        '{100687, 98699},
+        '{100755, 108473},
+        '{100854, 122690},
+        '{100966, 138749},
+        '{101055, 151515},
+        '{101103, 158412},
+        '{101110, 159412},
+        '{101191, 171027},
+        '{101226, 176052},
+        '{101245, 178785},
+        '{101406, 201868},
+        '{101722, 247197},
+        '{101932, 277324}
+    };
+
+    // The sync target program's uniform draw from a key.
+    function automatic real target_uniform(longint unsigned key);
+      longint unsigned z = key;
+      z = (z ^ (z >> 30)) * 64'hBF58476D1CE4E5B9;
+      z = (z ^ (z >> 27)) * 64'h94D049BB133111EB;
+      z = z ^ (z >> 31);
+      return real'(z >> 11) / 9007199254740992.0;
+    endfunction
+
+    task automatic test_sync_replay();
+      replay_t replay;
+      longint unsigned key;
+      real phase;
+      int lead;
+      int mark;
+      longint give_up;
+      real slip;
+      if (seed < 1 || seed > $size(SYNC_REPLAYS)) $fatal(1, "sync_replay has cases 1 to %0d", $size(SYNC_REPLAYS));
+      replay = SYNC_REPLAYS[seed-1];
+      key = longint'(replay.seed) << 8;
+      phase = target_uniform(key + 1);
+      channel_ppm = (2.0 * target_uniform(key + 2) - 1.0) * 2000.0;
+      lead = 4 + int'($floor(target_uniform(key + 3) * 21.0));
+      bring_up();
+      mark_start();
+      step = $sformatf("seed %0d, lead %0d, phase %0.3f, %0.1f ppm", replay.seed, lead, phase, channel_ppm);
+
+      tcr_chan_reset(replay.seed);
+      tcr_chan_set_channel(24.06, 2.0, 1.0, 0.0);
+      laid.delete();
+      void'(tcr_chan_add_gap(200));
+      laid.push_back(tcr_chan_add_sector(512, replay.seed));
+      void'(tcr_chan_add_gap(200));
+      mark = seq_now();
+      begin_read(laid[0], 0, longint'(case_d20[FLD_START_PHASE+:FLD_START_PHASE_W]), lead, phase,
+                 replay.rise_word);
+      give_up = gate_rise_at + 800;
+      while (all_events[EV_SYNC_FOUND] == events_at_start[EV_SYNC_FOUND] &&
+             all_events[EV_SYNC_TIMEOUT] == events_at_start[EV_SYNC_TIMEOUT]) begin
+        if (cycle > give_up) $fatal(1, "watchdog: neither a mark nor a timeout");
+        @(posedge clk);
+      end
+      if (all_events[EV_SYNC_FOUND] != events_at_start[EV_SYNC_FOUND]) begin
+        slip = (tcr_twin_sector_first_sample(mark) -
+                track_sample(tcr_chan_sector_bit(laid[0], 2) + longint'(delay_d20))) / current_read.step;
+        if (slip <= -0.5 || slip >= 0.5) fail($sformatf("mark framed %0.2f bits off", slip));
+      end else begin
+        fail("no mark before the timeout");
+      end
+      tick(40);
+      schedule_fall(cycle + 1);
+      wait_idle();
+      reg_check(REG_SYNC_POS, 32'(tcr_twin_sync_pos()), "SYNC_POS");
+      channel_ppm = 0.0;
+      tcr_chan_set_channel(100.0, 2.0, 1.0, 0.0);
+      drain();
+      expect_events(EV_SYNC_FOUND, 1);
+      expect_events(EV_SYNC_TIMEOUT, 0);
     endtask
 
     // Loop off through kp_acq = 0 and the adaptation shifts at zero: the
@@ -1633,6 +1728,7 @@
         "eq_freeze": test_eq_freeze();
         "loop_after_timeout": test_loop_after_timeout();
         "sync_preambles": test_sync_preambles();
+        "sync_replay": test_sync_replay();
         "reset_phases": test_reset_phases();
         "corner_mark_window": test_corner_mark_window();
         "corner_erasures_40": test_corner_erasures_40();
