@@ -277,6 +277,7 @@ typedef struct {
     double mark_ppm;  /* integrator against the true bit period */
     int mark_gain;    /* gain and DC against the zone's fields */
     int mark_dc;
+    int mark_tap;     /* largest tap change against the zone */
     long long track_lead; /* tracking start to the mark's first bit, bits */
 } outcome_t;
 
@@ -298,6 +299,10 @@ static void loops_at_mark(const twin_read_t *read, const geometry_t *g, const tw
     out->mark_ppm = (integrator / g->step_samples - 1.0) * 1e6;
     out->mark_gain = twin_eq_gain(read) - fields->eq_gain;
     out->mark_dc = twin_eq_dc(read) - fields->eq_dc;
+    out->mark_tap = 0;
+    for (int t = 0; t < 10; t++)
+        if (abs(twin_eq_tap(read, t) - fields->eq_tap[t]) > out->mark_tap)
+            out->mark_tap = abs(twin_eq_tap(read, t) - fields->eq_tap[t]);
     out->track_lead = read->span[0].track >= 0 ? mark_read - 8 * read->span[0].track : -1;
 }
 
@@ -399,7 +404,8 @@ static outcome_t read_preamble(int index, int base_seed, double snr, const tcr_f
 typedef struct {
     double sum;
     double square;
-    double worst;
+    double low;
+    double high;
     int count;
 } spread_t;
 
@@ -407,8 +413,10 @@ static void spread_add(spread_t *s, double value)
 {
     s->sum += value;
     s->square += value * value;
-    if (fabs(value) > fabs(s->worst))
-        s->worst = value;
+    if (!s->count || value < s->low)
+        s->low = value;
+    if (!s->count || value > s->high)
+        s->high = value;
     s->count++;
 }
 
@@ -417,7 +425,7 @@ static void spread_print(const char *name, const spread_t *all, const spread_t *
     double mean = all->count ? all->sum / all->count : 0.0;
     double rms = all->count ? sqrt(all->square / all->count) : 0.0;
     double missed_rms = missed->count ? sqrt(missed->square / missed->count) : 0.0;
-    printf("  %-34s %+9.3f %9.3f %+9.3f %9.3f\n", name, mean, rms, all->worst, missed_rms);
+    printf("  %-38s %+9.3f %9.3f %+9.3f %+9.3f %9.3f\n", name, mean, rms, all->low, all->high, missed_rms);
 }
 
 typedef struct {
@@ -431,6 +439,7 @@ typedef struct {
     spread_t ppm[2];
     spread_t gain[2];
     spread_t dc[2];
+    spread_t tap[2];
     spread_t track_lead[2];
 } profile_t;
 
@@ -454,6 +463,7 @@ static void profile_add(profile_t *p, const decision_log_t *log, const outcome_t
         spread_add(&p->ppm[m], out->mark_ppm);
         spread_add(&p->gain[m], out->mark_gain);
         spread_add(&p->dc[m], out->mark_dc);
+        spread_add(&p->tap[m], out->mark_tap);
         spread_add(&p->track_lead[m], (double)out->track_lead);
     }
 }
@@ -487,11 +497,12 @@ static void profile_print(const profile_t *p)
     printf("  field bits %d to %d, every %dth preamble: %lld decisions, rate %.2e\n", MIDDLE_FIRST,
            MIDDLE_FIRST + MIDDLE_BITS - 1, MIDDLE_EVERY, p->middle_seen, ratio(p->middle_errors, p->middle_seen));
 
-    printf("\nloops as the mark's last bit is decided:     mean       rms     worst  rms missed\n");
+    printf("\nloops as the mark's last bit is decided:         mean       rms    lowest   highest  rms missed\n");
     spread_print("timing phase error, bits", &p->phase[0], &p->phase[1]);
     spread_print("frequency error, ppm", &p->ppm[0], &p->ppm[1]);
     spread_print("gain against the zone, LSB", &p->gain[0], &p->gain[1]);
     spread_print("DC against the zone, LSB", &p->dc[0], &p->dc[1]);
+    spread_print("largest tap change, LSB", &p->tap[0], &p->tap[1]);
     spread_print("tracking start before the mark, bits", &p->track_lead[0], &p->track_lead[1]);
 }
 
