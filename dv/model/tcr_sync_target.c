@@ -279,6 +279,10 @@ typedef struct {
     int mark_dc;
     int mark_tap;     /* largest tap change against the zone */
     long long track_lead; /* tracking start to the mark's first bit, bits */
+    int at_end;
+    double end_phase; /* as the profile's last data bit is decided */
+    int at_middle;
+    double middle_phase; /* at the end of the middle window */
 } outcome_t;
 
 typedef struct {
@@ -357,6 +361,10 @@ static outcome_t read_preamble(int index, int base_seed, double snr, const tcr_f
         log_decisions(read, log, &g);
         if (!out.at_mark && log->profile[BEFORE_BITS + MARK_BITS - 1] >= 0)
             loops_at_mark(read, &g, fields, &out);
+        if (!out.at_end && log->profile[PROFILE_BITS - 1] >= 0) {
+            out.at_end = 1;
+            out.end_phase = phase_error(read, &g);
+        }
         if (read->sync.state == SYNC_SEARCH && !qualified) {
             qualified = 1;
             out.lock = phase_error(read, &g);
@@ -374,8 +382,11 @@ static outcome_t read_preamble(int index, int base_seed, double snr, const tcr_f
         int profiled = log->profile[PROFILE_BITS - 1] >= 0;
         if (settled && (!opt->profile || profiled) && !middle)
             break;
-        if (middle && (log->middle_seen >= MIDDLE_BITS || cycle >= middle_stop))
+        if (middle && (log->middle_seen >= MIDDLE_BITS || cycle >= middle_stop)) {
+            out.at_middle = log->middle_seen >= MIDDLE_BITS;
+            out.middle_phase = phase_error(read, &g);
             break;
+        }
         if (!middle && cycle >= stop)
             break;
     }
@@ -441,6 +452,8 @@ typedef struct {
     spread_t dc[2];
     spread_t tap[2];
     spread_t track_lead[2];
+    spread_t end_phase[2];
+    spread_t middle_phase[2];
 } profile_t;
 
 static void profile_add(profile_t *p, const decision_log_t *log, const outcome_t *out)
@@ -454,6 +467,14 @@ static void profile_add(profile_t *p, const decision_log_t *log, const outcome_t
     p->middle_seen += log->middle_seen;
     p->ready_errors += log->ready_errors;
     p->ready_seen += log->ready_seen;
+    for (int m = 0; m < 2; m++) {
+        if (m == 1 && out->kind == HIT)
+            continue;
+        if (out->at_end)
+            spread_add(&p->end_phase[m], out->end_phase);
+        if (out->at_middle)
+            spread_add(&p->middle_phase[m], out->middle_phase);
+    }
     if (!out->at_mark)
         return;
     for (int m = 0; m < 2; m++) {
@@ -504,6 +525,10 @@ static void profile_print(const profile_t *p)
     spread_print("DC against the zone, LSB", &p->dc[0], &p->dc[1]);
     spread_print("largest tap change, LSB", &p->tap[0], &p->tap[1]);
     spread_print("tracking start before the mark, bits", &p->track_lead[0], &p->track_lead[1]);
+    printf("after %d data bits:\n", CHECK_BITS);
+    spread_print("timing phase error, bits", &p->end_phase[0], &p->end_phase[1]);
+    printf("after field bit %d, every %dth preamble:\n", MIDDLE_FIRST + MIDDLE_BITS - 1, MIDDLE_EVERY);
+    spread_print("timing phase error, bits", &p->middle_phase[0], &p->middle_phase[1]);
 }
 
 /* ONE SET OF PREAMBLES */
