@@ -113,6 +113,17 @@ flagged. Marks with one or two isolated 1T pulses cut that rate by half or
 more, but missed 3 and 9 of the 2,000 preambles. ``make sync-target``
 prints these figures.
 
+The first 256 data bits after the mark are still decided about 50% worse
+than the middle of the field, and the timing loop causes it. Acquisition
+ends where the mark breaks the 2T pattern, and tracking starts 24 words
+after a qualification that noise delays, between 148 bits before and 102
+bits after the mark, with its first correction about 20 words later. The
+loop coasts meanwhile on the acquired frequency (error rms 111 ppm, up to
+390 ppm). The timing phase error grows from 0.03 bit rms at the mark to
+0.05 bit rms (0.19 bit at worst) 256 data bits later, against 0.015 bit in
+the middle of the field. With the timing loop frozen on the bit centres the
+excess disappears (8.4e-4 against 9.0e-4).
+
 Zone snapshot
 -------------
 
