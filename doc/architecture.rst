@@ -104,13 +104,14 @@ tolerated error catch. The other candidates were measured and ruled out:
   dies out more than 300 bits before the mark.
 
 The mark is therefore free of adjacent transitions. Among such marks,
-0x94882A keeps a distance of 8 to every preamble window, which lets the
-correlator accept three errors. The price is that coded data looks more like
-the mark, so a window in the data field matches with a probability of 2.5e-3
-instead of 5e-5. This matters only after a missed mark, where it turns a
-timeout into a sector framed at a wrong bit, which then fails its CRC and is
-flagged. Marks with one or two isolated 1T pulses cut that rate by half or
-more, but missed 3 and 9 of the 2,000 preambles. ``make sync-target``
+0x94882A keeps a distance of 8 to every preamble window, where the former
+mark kept 5, and the correlator still accepts two errors. The price is that
+coded data looks more like the mark, so a window in the data field matches
+with a probability of 4.5e-4 instead of 5e-5. This matters only after a
+missed mark, where about one such read in ten frames the sector late instead of
+timing out (see the error table of the specification). Three accepted errors
+would have found every mark at 24.21 dB, but at 2.5e-3 false matches per
+window in coded data, and the requirements give two. ``make sync-target``
 prints these figures.
 
 The first 256 data bits after the mark are still decided about 50% worse

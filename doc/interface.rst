@@ -816,12 +816,13 @@ Search
    mark, and the bits in which the decisions a_{e-23} ... a_e differ
    from the mark's NRZ levels written after a level of 0, or from their
    complement (the first bit against the most significant bit in each case).
-   The mark matches at e if the distance is at most 3, so three decision
+   The mark matches at e if the distance is at most 2, so two decision
    errors anywhere in the mark, or a run of decision errors, still find it at
-   the exact bit, while a window over the preamble needs at least five errors
-   to match. Where several end bits of one word match, the one with the
-   smallest distance is taken, then the earliest. If no end bit in the window
-   matches, the sector times out at bit q + window.
+   the exact bit, while a window over the preamble needs at least four
+   decision errors to match (six in the NRZ forms). Where several end bits of
+   one word match, the one with the smallest distance is taken, then the
+   earliest. If no end bit in the window matches, the sector times out at bit
+   q + window.
 
 Data
    The first data bit is D = e + 1, and the field is bits D to D + 44,074.
@@ -1142,6 +1143,13 @@ Errors and mode changes
      - ``evt_sync_timeout``, counter, wait for the read to end
    * - Mark ends on the window's last bit
      - Accepted
+   * - Mark missed, and a window in the data field after it matches (false
+       frame)
+     - Framed F bits late. If the gate falls before the late last data bit's
+       last-tap cycle, ``evt_abort``, counter, nothing output. Otherwise the
+       sector is decoded as framed and output at L after its late last bit,
+       where the RS and CRC checks flag it, and a back-to-back sector starts
+       F bits into the next preamble
    * - Gate falls before the data field
      - Read ends after the flush, no event
    * - Gate falls in or before the last data bit's last-tap cycle

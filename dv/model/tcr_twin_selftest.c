@@ -813,8 +813,8 @@ static int run_suite(uint32_t *part, const char *source)
     static const plan_t invalid_zone = {.sectors = 1, .seed = 7, .zone_first = 7, .zone_after = 7};
     static const plan_t overrun = {.sectors = 4, .seed = 8, .stall = 1};
     static const plan_t one_mark_error = {.sectors = 2, .seed = 10, .mark_flips = 1};
-    static const plan_t three_mark_errors = {.sectors = 2, .seed = 13, .mark_flips = 3};
-    static const plan_t four_mark_errors = {.sectors = 2, .seed = 11, .mark_flips = 4};
+    static const plan_t two_mark_errors = {.sectors = 2, .seed = 13, .mark_flips = 2};
+    static const plan_t three_mark_errors = {.sectors = 2, .seed = 11, .mark_flips = 3};
     static const plan_t invalid_word = {.sectors = 1, .seed = 12, .bad_word = 1};
     static const plan_t after_reset = {.sectors = 2, .seed = 9};
     static const plan_t symbol_errors = {.sectors = 2, .seed = 14, .errors = 1};
@@ -862,8 +862,8 @@ static int run_suite(uint32_t *part, const char *source)
     expect_counts("output stalled past both slots", (const int[]){16, 0, 15, 1, 1, 1});
     run_read(part, &one_mark_error);
     expect_counts("mark with one bit error", (const int[]){18, 0, 17, 1, 1, 1});
-    run_read(part, &four_mark_errors);
-    expect_counts("mark with four bit errors", (const int[]){18, 1, 17, 1, 1, 1});
+    run_read(part, &three_mark_errors);
+    expect_counts("mark with three bit errors", (const int[]){18, 1, 17, 1, 1, 1});
     run_read(part, &invalid_word);
     expect_counts("invalid codeword", (const int[]){19, 1, 18, 1, 1, 1});
     run_read(part, &symbol_errors);
@@ -875,8 +875,8 @@ static int run_suite(uint32_t *part, const char *source)
     run_read(part, &every_symbol);
     expect_counts("every symbol a candidate", (const int[]){25, 1, 24, 1, 1, 1});
 
-    run_read(part, &three_mark_errors);
-    expect_counts("mark with three bit errors", (const int[]){27, 1, 26, 1, 1, 1});
+    run_read(part, &two_mark_errors);
+    expect_counts("mark with two bit errors", (const int[]){27, 1, 26, 1, 1, 1});
 
     /* a reset between reads restarts the counts and the sequence number */
     for (int i = 0; i < 3; i++)
