@@ -4,10 +4,10 @@ Design review findings
 The plan was reviewed before any RTL by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 faults they could show. A second reading of the plan and the requirements
-added the S cases. Each fix below is part of the architecture and of
-doc/interface.rst. The last column names the top-level test (``+TEST=`` name in
-dv/tests.list) or run that covers the case, or says plainly that nothing covers
-it yet.
+added the S cases, and the review of the sync mark change the SY cases. Each
+fix below is part of the architecture and of doc/interface.rst. The last
+column names the top-level test (``+TEST=`` name in dv/tests.list) or run that
+covers the case, or says plainly that nothing covers it yet.
 
 .. list-table::
    :header-rows: 1
@@ -156,3 +156,40 @@ it yet.
      - None yet. The erasure marker could flag the next block's first symbol
        when a block fails
      - Not covered
+   * - SY1
+     - The sync mark change first raised the tolerance to three errors, which
+       the requirements do not give and target 1 does not need (the new mark
+       at two errors found 1,998 of 2,000), while it multiplied false matches
+       in coded data by about 5 (2.3e-3 against 4.3e-4 per end bit)
+     - medium
+     - Tolerance kept at two errors with the new mark 0x94882A
+     - ``make sync-target`` at both SNRs; ``mark_errors``
+   * - SY2
+     - A missed mark followed by a matching window in the data field frames
+       the sector up to about 228 bits late. On the last sector of a read the
+       gate then falls inside the late field, so the sector is aborted with
+       ``evt_abort`` instead of a timeout. Held for a back-to-back sector, the
+       late start cuts into the next preamble. The proposal also put the rate
+       at a third of missed marks from 180 end bits, where 228 are searched
+     - medium
+     - Both outcomes stated in the specification's error table. With two
+       errors about 9% of missed marks frame late (4.0e-4 per end bit after
+       the mark). The search window's default is unchanged
+     - ``make sync-target`` (false matches after the mark). No test misses a
+       mark and frames in the data yet
+   * - SY3
+     - Tests that force a timeout with one error beyond the tolerance can
+       frame falsely in the data after the mark, and the twin agrees, so the
+       test no longer checks a timeout
+     - medium
+     - Each forced-timeout test asserts exactly one ``evt_sync_timeout``
+     - ``timeout_gate_held``, ``registers``, ``loop_after_timeout``
+   * - SY4
+     - The proposal said a window over the preamble needs five decision
+       errors to match. One level error flips two adjacent NRZI bits, so four
+       errors are enough (errors at levels 4, 6, 15 and 16 of a window ending
+       142 bits before the mark leave NRZI distance 2)
+     - low
+     - The specification gives four (six in the NRZ forms), checked by an
+       exhaustive search over error patterns
+     - Not covered by a test
