@@ -57,8 +57,9 @@ package tcr_pkg;
 
   // SECTOR FORMAT
   localparam int unsigned SYNC_W = 24;
-  localparam logic [SYNC_W-1:0] SYNC_MARK = 24'hB6CD58;  // NRZI, first bit is the MSB
+  localparam logic [SYNC_W-1:0] SYNC_MARK = 24'h94882A;  // NRZI, first bit is the MSB
   localparam int unsigned SYNC_MAX_ERR = 2;
+  localparam int unsigned SYNC_DIST_W = $clog2(SYNC_MAX_ERR + 2);  // up to SYNC_MAX_ERR + 1
   localparam int unsigned FIELD_BITS = 44_075;
   localparam int unsigned EDC_BLOCKS = 215;
   localparam int unsigned EDC_BLOCK_BITS = 205;

@@ -46,22 +46,22 @@ module tcr_sync
 
   // INPUT PIPELINE
   // Two stages line the word up with the correlator's distances.
-  logic                        p1_valid;
-  logic [LANES-1:0]            p1_nrz;
-  logic [LANES-1:0][REL_W-1:0] p1_rel;
-  logic [LANES-1:0]            p1_gate;
-  logic                        p1_ready;
-  logic                        p1_read_start;
-  logic                        p1_read_end;
-  logic                        p2_valid;
-  logic [LANES-1:0]            p2_nrz;
-  logic [LANES-1:0][REL_W-1:0] p2_rel;
-  logic [LANES-1:0]            p2_gate;
-  logic                        p2_ready;
-  logic                        p2_read_start;
-  logic                        p2_read_end;
-  logic [LANES-1:0][      1:0] p2_dist;
-  logic [LANES-1:0]            p2_rule;
+  logic                              p1_valid;
+  logic [LANES-1:0]                  p1_nrz;
+  logic [LANES-1:0][      REL_W-1:0] p1_rel;
+  logic [LANES-1:0]                  p1_gate;
+  logic                              p1_ready;
+  logic                              p1_read_start;
+  logic                              p1_read_end;
+  logic                              p2_valid;
+  logic [LANES-1:0]                  p2_nrz;
+  logic [LANES-1:0][      REL_W-1:0] p2_rel;
+  logic [LANES-1:0]                  p2_gate;
+  logic                              p2_ready;
+  logic                              p2_read_start;
+  logic                              p2_read_end;
+  logic [LANES-1:0][SYNC_DIST_W-1:0] p2_dist;
+  logic [LANES-1:0]                  p2_rule;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -222,12 +222,11 @@ module tcr_sync
   endfunction
 
   function automatic search_t search_step(input pos_t start, input logic [REM_W-1:0] rem_in,
-                                          input logic [LANES-1:0][1:0] mark_dist,
+                                          input logic [LANES-1:0][SYNC_DIST_W-1:0] mark_dist,
                                           input logic ready);
     lanes_t  allowed;
-    lanes_t  hit0;
-    lanes_t  hit1;
-    lanes_t  hit2;
+    lanes_t  hit;
+    lanes_t  best;
     logic    tmo_hit;
     search_t result;
 
@@ -236,18 +235,20 @@ module tcr_sync
     if (tmo_hit) begin
       allowed = allowed & below_lane(start + pos_t'(rem_in));
     end
-    for (int i = 0; i < LANES; i++) begin
-      hit0[i] = allowed[i] && mark_dist[i] == 2'd0;
-      hit1[i] = allowed[i] && mark_dist[i] == 2'd1;
-      hit2[i] = allowed[i] && mark_dist[i] == 2'd2;
+
+    // smallest distance first, then the earliest lane
+    best = '0;
+    for (int d = SYNC_MAX_ERR; d >= 0; d--) begin
+      for (int i = 0; i < LANES; i++) begin
+        hit[i] = allowed[i] && mark_dist[i] == SYNC_DIST_W'(d);
+      end
+      if (hit != '0) best = hit;
     end
 
     result = '{found: 1'b0, timeout: 1'b0, lane: '0, rem: rem_in};
-    if ((hit0 | hit1 | hit2) != '0) begin
+    if (best != '0) begin
       result.found = 1'b1;
-      if (hit0 != '0) result.lane = first_lane(hit0);
-      else if (hit1 != '0) result.lane = first_lane(hit1);
-      else result.lane = first_lane(hit2);
+      result.lane  = first_lane(best);
     end else if (tmo_hit) begin
       result.timeout = 1'b1;
     end else begin

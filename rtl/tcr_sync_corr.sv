@@ -2,14 +2,14 @@
 module tcr_sync_corr
   import tcr_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         in_valid,
-    input  logic                         in_read_start,
-    input  logic [LANES-1:0]             in_nrz,
-    input  logic [LANES-1:0][TENT_W-1:0] in_tent,
-    output logic [LANES-1:0][       1:0] mark_dist,      // 3 stands for more than 2
-    output logic [LANES-1:0]             rule_ok
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              in_valid,
+    input  logic                              in_read_start,
+    input  logic [LANES-1:0]                  in_nrz,
+    input  logic [LANES-1:0][     TENT_W-1:0] in_tent,
+    output logic [LANES-1:0][SYNC_DIST_W-1:0] mark_dist,      // SYNC_MAX_ERR + 1 stands for more
+    output logic [LANES-1:0]                  rule_ok
 );
 
   localparam int unsigned HIST_WORDS = 3;
@@ -18,18 +18,22 @@ module tcr_sync_corr
   localparam int unsigned GROUP_W = 4;
   localparam int unsigned GROUPS = SYNC_W / GROUP_W;
 
-  typedef logic [1:0] sat_t;  // count saturated at 3
+  typedef logic [SYNC_DIST_W-1:0] sat_t;  // count saturated at SAT
+  localparam sat_t SAT = sat_t'(SYNC_MAX_ERR + 1);
 
   function automatic sat_t sat_add(input sat_t a, input sat_t b);
-    logic [2:0] sum;
+    logic [SYNC_DIST_W:0] sum;
     sum = {1'b0, a} + {1'b0, b};
-    return sum[2] ? 2'd3 : sum[1:0];
+    return (sum > (SYNC_DIST_W + 1)'(SAT)) ? SAT : sum[SYNC_DIST_W-1:0];
   endfunction
 
   function automatic sat_t group_count(input logic [GROUP_W-1:0] bits);
-    logic [2:0] sum;
-    sum = 3'(bits[0]) + 3'(bits[1]) + 3'(bits[2]) + 3'(bits[3]);
-    return sum[2] ? 2'd3 : sum[1:0];
+    logic [SYNC_DIST_W:0] sum;
+    sum = '0;
+    for (int m = 0; m < GROUP_W; m++) begin
+      sum = sum + (SYNC_DIST_W + 1)'(bits[m]);
+    end
+    return (sum > (SYNC_DIST_W + 1)'(SAT)) ? SAT : sum[SYNC_DIST_W-1:0];
   endfunction
 
   // Mark as NRZ levels after a level of 0; the other polarity is the complement.
@@ -120,15 +124,18 @@ module tcr_sync_corr
   end
 
   // DISTANCE SUM
+  // Groups are added in pairs first to keep the saturating chain short.
+  localparam int unsigned PAIRS = GROUPS / 2;
+
   always_ff @(posedge clk) begin
     for (int i = 0; i < LANES; i++) begin
       sat_t best;
-      best = 2'd3;
+      best = SAT;
       for (int f = 0; f < FORMS; f++) begin
         sat_t total;
         total = '0;
-        for (int g = 0; g < GROUPS; g++) begin
-          total = sat_add(total, group_q[i][f][g]);
+        for (int p = 0; p < PAIRS; p++) begin
+          total = sat_add(total, sat_add(group_q[i][f][2*p], group_q[i][f][2*p+1]));
         end
         if (total < best) begin
           best = total;

@@ -4,30 +4,32 @@ module tcr_sync_chk
 #(
     parameter int unsigned B2B_ERR_BITS = 512
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        in_valid,
-    input logic                        word_valid,
-    input logic                        word_read_start,
-    input sync_state_e                 state_q,
-    input logic        [         15:0] field_rem_q,
-    input logic                        field_full_q,
-    input logic                        field_ends_q,
-    input logic                        field_near_end_q,
-    input logic                        found,
-    input logic                        qualified,
-    input logic                        out_valid,
-    input logic        [    LANES-1:0] out_mask,
-    input logic                        out_first,
-    input logic                        out_last,
-    input logic                        out_abort,
-    input logic                        evt_found,
-    input logic                        evt_timeout,
-    input logic                        evt_sector_end,
-    input logic                        evt_abort,
-    input logic        [BIT_IDX_W-1:0] evt_sync_pos,
-    input logic                        pos_found,
-    input logic        [BIT_IDX_W-1:0] pos_first_bit
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         in_valid,
+    input logic                                         word_valid,
+    input logic                                         word_read_start,
+    input logic                                         word_ready,
+    input logic        [    LANES-1:0][SYNC_DIST_W-1:0] word_dist,
+    input sync_state_e                                  state_q,
+    input logic        [         15:0]                  field_rem_q,
+    input logic                                         field_full_q,
+    input logic                                         field_ends_q,
+    input logic                                         field_near_end_q,
+    input logic                                         found,
+    input logic                                         qualified,
+    input logic                                         out_valid,
+    input logic        [    LANES-1:0]                  out_mask,
+    input logic                                         out_first,
+    input logic                                         out_last,
+    input logic                                         out_abort,
+    input logic                                         evt_found,
+    input logic                                         evt_timeout,
+    input logic                                         evt_sector_end,
+    input logic                                         evt_abort,
+    input logic        [BIT_IDX_W-1:0]                  evt_sync_pos,
+    input logic                                         pos_found,
+    input logic        [BIT_IDX_W-1:0]                  pos_first_bit
 );
 
   localparam int unsigned WORD_LATENCY = 3;
@@ -60,6 +62,33 @@ module tcr_sync_chk
       end
     end
   end
+
+  // MARK DISTANCE
+  function automatic logic any_match(input logic [LANES-1:0][SYNC_DIST_W-1:0] distance);
+    logic hit;
+    hit = 1'b0;
+    for (int i = 0; i < LANES; i++) begin
+      hit = hit || distance[i] <= SYNC_DIST_W'(SYNC_MAX_ERR);
+    end
+    return hit;
+  endfunction
+
+  function automatic logic distance_in_range(input logic [LANES-1:0][SYNC_DIST_W-1:0] distance);
+    logic ok;
+    ok = 1'b1;
+    for (int i = 0; i < LANES; i++) begin
+      ok = ok && distance[i] <= SYNC_DIST_W'(SYNC_MAX_ERR + 1);
+    end
+    return ok;
+  endfunction
+
+  distance_saturates :
+  assert property (@(posedge clk) disable iff (!rst_n) word_valid |-> distance_in_range(word_dist))
+  else $error("mark distance beyond its saturation value");
+
+  found_within_errors :
+  assert property (@(posedge clk) disable iff (!rst_n) found |-> word_ready && any_match(word_dist))
+  else $error("mark found with no lane within %0d errors", SYNC_MAX_ERR);
 
   // FOUND
   found_in_search :
@@ -161,6 +190,8 @@ bind tcr_sync tcr_sync_chk #(
     .in_valid        (in.valid),
     .word_valid      (p2_valid),
     .word_read_start (p2_read_start),
+    .word_ready      (p2_ready),
+    .word_dist       (p2_dist),
     .state_q         (state_q),
     .field_rem_q     (field_rem_q),
     .field_full_q    (field_full_q),
