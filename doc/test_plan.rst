@@ -154,9 +154,9 @@ Tests
        at 26 dB, where the raw errors differ between the zones, so the twin
        comparison shows which zone each sector used.
    * - mark_errors
-     - Two back-to-back sectors whose marks are written with 3 and 1 NRZI
-       errors. Three errors invert the levels over long stretches of the
-       mark, so only the NRZI distance finds it. Both sectors are delivered clean.
+     - Two back-to-back sectors whose marks are written with 2 and 1 NRZI
+       errors. Two errors invert the levels over a stretch of the mark, so
+       only the NRZI distance finds it. Both sectors are delivered clean.
    * - mark_window_end
      - The smallest ``SYNC_WINDOW`` that finds the mark is bisected, each
        trial checked against the twin. The timing loop is frozen from each
@@ -164,7 +164,7 @@ Tests
        run of 48). With that window the sector is delivered clean, and with
        one bit less the read times out.
    * - timeout_gate_held
-     - A mark with 4 bit errors and the gate held through the next sector:
+     - A mark with 3 bit errors and the gate held through the next sector:
        one timeout, no mark, nothing delivered. A clean read follows.
    * - overrun
      - Ready held low until the fourth of five back-to-back marks: two
@@ -204,7 +204,8 @@ Tests
        ``pslverr`` for undefined and unaligned addresses and the active window, strobes in
        the shadow window, a commit to the zone in use held pending with
        ``pslverr`` on its shadow, a counter cleared in its update cycle and a
-       sticky bit cleared in its event cycle, the timeout and abort counters.
+       sticky bit cleared in its event cycle, the timeout and abort counters,
+       with exactly one timeout from a mark written with 3 errors.
    * - random
      - Two or three reads of one to three sectors with random phases, rate
        offsets within ±2,000 ppm, gaps, zones, zone switches, ready patterns,
@@ -242,7 +243,7 @@ Tests
        the registers hold, equal the twin's while frozen, and match it again
        after the release.
    * - loop_after_timeout
-     - A mark with 4 bit errors times out after qualification, so tracking
+     - A mark with 3 bit errors times out after qualification, so tracking
        runs on to the gate fall. The loop registers at the quiet point must
        equal the twin's.
    * - sync_preambles

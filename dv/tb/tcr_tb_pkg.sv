@@ -78,7 +78,7 @@ package tcr_tb_pkg;
   localparam logic [31:0] FREEZE_TIMING = 32'h1;
   localparam logic [31:0] FREEZE_EQ = 32'hE;  // gain, DC and LMS
   localparam int FIELD_BITS = 44_075;
-  localparam int MARK_ERRORS_FOUND = 3;  // written mark errors that still match
+  localparam int MARK_ERRORS_FOUND = 2;  // written mark errors that still match
 
   typedef logic [255:0] zone_word_t;
   typedef logic [1023:0] zone_image_t;

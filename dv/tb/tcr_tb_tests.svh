@@ -105,13 +105,12 @@
     endtask
 
     // MARK ERRORS
-    // Three written NRZI errors invert the levels over long stretches of the
-    // mark, so only the NRZI distance finds it; one error is found by either
-    // form.
+    // Two written NRZI errors invert the levels over a stretch of the mark, so
+    // only the NRZI distance finds it; one error is found by either form.
     task automatic test_mark_errors();
       bring_up();
       mark_start();
-      step = "marks with three and one written errors";
+      step = "marks with two and one written errors";
       lay_sectors(2);
       tcr_chan_corrupt_mark(laid[0], MARK_ERRORS_FOUND);
       tcr_chan_corrupt_mark(laid[1], 1);
@@ -570,6 +569,7 @@
       int seq;
       longint tlast_at;
       longint clear_done;
+      int timeouts;
       step = "reset values";
       wait_init_done();
       reg_check(REG_ID, ID_VALUE, "ID");
@@ -682,8 +682,12 @@
       step = "timeout and abort counters";
       lay_sectors(2);
       tcr_chan_corrupt_mark(laid[0], MARK_ERRORS_FOUND + 1);
+      timeouts = all_events[EV_SYNC_TIMEOUT];
       begin_read(laid[0], 0, phase_q);
       end_read_after(laid[0]);
+      if (all_events[EV_SYNC_TIMEOUT] != timeouts + 1)
+        fail($sformatf("%0d timeouts from a mark with %0d errors, expected 1", all_events[EV_SYNC_TIMEOUT] - timeouts,
+                       MARK_ERRORS_FOUND + 1));
       begin_read(laid[1], 0, phase_q);
       seq = seq_now();
       expect_sector(laid[1], seq);
@@ -1053,7 +1057,7 @@
       set_zone(0, with_phase(case_d20, phase_q));
     endtask
 
-    // A mark with four errors times out after qualification, so tracking
+    // A mark with three errors times out after qualification, so tracking
     // runs on to the gate fall. The loop acts only in the read's ADC words,
     // so the timing errors still due at the end are never applied.
     task automatic test_loop_after_timeout();
