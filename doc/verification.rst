@@ -144,16 +144,16 @@ Measured targets
        floating-point model's SNR of BER 1e-3 measured in the run (24.21 dB,
        zone d20)
      - at least 99.5%
-     - 100.00% (2,000)
+     - 99.90% (1,998)
      - ``make sync-target``
    * - The same at the bit-exact chain's SNR of BER 1e-3 (24.11 dB)
      - not set
-     - 99.95% (1,999)
+     - 99.75% (1,995)
      - ``make sync-target``
    * - False mark matches per end bit, search windows before the mark's last
-       bit, and field bits 20,480 to 24,575
+       bit, after it, and field bits 20,480 to 24,575
      - not set
-     - 0 of 545,757, and 2.5e-3
+     - 0 of 545,757, 4.0e-4 and 4.5e-4
      - ``make sync-target``
    * - SNR at BER 1e-3, bit-exact chain against the floating-point receiver,
        zone d20, 1,057,800 bits per point
@@ -171,5 +171,6 @@ Measured targets
 
 With the former mark (0xB6CD58, two errors tolerated) the same program gave
 99.15% at 24.21 dB and 98.95% at 24.12 dB, every miss a mark decided with 5
-to 17 NRZI bits wrong. The architecture notes give the cause. The one miss
-left at 24.11 dB (seed 101943) is a mark decided with 6 NRZI bits wrong.
+to 17 NRZI bits wrong. The architecture notes give the cause. The misses
+left are marks decided with 4 to 6 NRZI bits wrong: seeds 100561 and 100880
+at 24.21 dB, and these with 100228, 100955 and 101943 at 24.11 dB.

@@ -28,9 +28,9 @@ constrained at 2,590 ps (the outermost zone's ADC clock divided by eight).
 - Whitening signal space detector (3D-110 target, three boundary filters, five
   boundaries, two constellation cases), eight decisions per clock through a
   16-hypothesis mux chain, with a 4-bit Max-Log reliability per bit.
-- 2T preamble qualification and a 24-bit sync mark found at the exact bit with
-  up to two decision errors, search window, timeouts, back-to-back sectors and
-  aborts.
+- 2T preamble qualification and a 24-bit sync mark without adjacent
+  transitions, found at the exact bit with up to two decision errors, search
+  window, timeouts, back-to-back sectors and aborts.
 - Rate-4/5 modulation decoder with the MTR constraint, a degree-3 EDC check
   per 205-bit block, and reliability-driven erasure lists of up to 40 symbols
   per interleave.
@@ -67,8 +67,10 @@ The tools behind each step are listed in `tools/README.rst`.
 | Figure | Target | Result | Make target |
 |---|---|---|---|
 | First beat after the last bit's last-tap ADC cycle | fixed, at most 1,500 | 1,344 in every test | `make test` |
-| Sync at the exact bit, 2,000 preambles, random phase, ±2,000 ppm, BER 1e-3 | at least 99.5% | 99.10% | `make sync-target` |
-| SNR at BER 1e-3, bit-exact detector against the floating-point model | within 0.2 dB | 24.12 dB against 24.21 dB | `make ber` |
+| Sync at the exact bit, 2,000 preambles, random phase, ±2,000 ppm, SNR of BER 1e-3 measured in the run (24.21 dB floating-point model) | at least 99.5% | 99.90% (1,998) | `make sync-target` |
+| The same at the bit-exact chain's SNR of BER 1e-3 (24.11 dB) | none set | 99.75% (1,995) | `make sync-target` |
+| False mark matches per end bit: search windows before the mark, data field | none set | 0 of 545,757; 4.5e-4 | `make sync-target` |
+| SNR at BER 1e-3, bit-exact detector against the floating-point model | within 0.2 dB | 24.11 dB against 24.21 dB | `make ber` |
 | Eight back-to-back sectors with 64-bit gaps, errors and erasures | full rate | 8 of 8 delivered, each first beat at L, no overrun | `make test` (`full_rate_b2b`) |
 | Setup slack at 2,590 ps, ASAP7 slow corner, by the synthesis tool's layout estimate | at least 0 | +6 ps | `make synth` |
 | Setup slack at 2,590 ps, netlist timing with an ideal clock | at least 0 | -249 ps (`u_itr`), missed | `make synth` |
@@ -89,9 +91,14 @@ The tools behind each step are listed in `tools/README.rst`.
 - Mutants M18 and M19 are waived as equivalent (an extra loop iteration that
   writes past an array's end); neither was proved by a tool.
 
-- Sync target missed: 99.10% of 2,000 preambles at the exact bit, against
-  99.5%. Every miss is a mark with more than two decision errors, from the
-  detector's long error events at BER 1e-3.
+- A search window that runs past a missed mark into the data field frames
+  the sector late in about 9% of such reads, because coded data matches the
+  mark with a probability of 4.5e-4 per end bit. The last sector of a read
+  is then aborted rather than timed out, and no test covers the case yet.
+- The first 256 data bits after the mark are decided about 50% worse than
+  the middle of the field, because the timing loop coasts from the end of
+  acquisition until tracking's first correction (architecture notes). The
+  fix lies in the timing unit.
 - `loop_after_timeout` fails: after a timeout with tracking running,
   `LOOP_FREQ` reads 0x01014736 where the model expects 0x01014728, so the
   timing errors still due at the read's end are handled differently.
