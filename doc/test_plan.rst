@@ -399,8 +399,8 @@ Limits
   A ``ZONE_COMMIT`` write completing in the read start's request cycle, or
   one cycle later, must not reach that sector's snapshot, and the twin
   decodes it with the old zone version. The design's ``sts_erasures``
-  differs from the twin's (8 against 10), while a commit completing one
-  cycle before the request gives a match.
+  differs from the twin's on two sectors (5 against 4 and 11 against 10),
+  while a commit completing one cycle before the request gives a match.
 - Reads start a few bits into the first preamble. A read that starts in the
   gap can have its 2T detection straddle the preamble's start, and the
   sync target measures that case separately.

@@ -85,9 +85,10 @@ The tools behind each step are listed in `tools/README.rst`.
   (sync field end, CRC update, acquisition, equalizer gain), but synthesis
   spends the freed time on area and other paths fall below zero. A synthesis
   margin is not set up yet. Placement and routing are not run.
-- `counter_races` seed 3 fails: with a commit completing in the read start's
-  snapshot request cycle, the first sector reports 8 erasures where the model
-  predicts 10, so either the commit reached that snapshot or the loops differ.
+- `counter_races` seed 3 fails: after a commit completing in the read start's
+  snapshot request cycle, two sectors report 5 and 11 erasures where the
+  model predicts 4 and 10, and `LOOP_FREQ` differs by 4 LSB, so either the
+  commit reached that snapshot or the loops differ.
 - Mutants M18 and M19 are waived as equivalent (an extra loop iteration that
   writes past an array's end); neither was proved by a tool.
 
@@ -100,7 +101,7 @@ The tools behind each step are listed in `tools/README.rst`.
   acquisition until tracking's first correction (architecture notes). The
   fix lies in the timing unit.
 - `loop_after_timeout` fails: after a timeout with tracking running,
-  `LOOP_FREQ` reads 0x01014736 where the model expects 0x01014728, so the
+  `LOOP_FREQ` reads 0x01014738 where the model expects 0x0101472A, so the
   timing errors still due at the read's end are handled differently.
 - The ADC word at which a freeze of the equalizer loops written during a read
   takes hold is not specified; only freezes set between reads are checked.
