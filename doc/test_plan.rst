@@ -160,6 +160,10 @@ Tests
        in each gap before the request. The read is made at 100 dB and again
        at 26 dB, where the raw errors differ between the zones, so the twin
        comparison shows which zone each sector used.
+   * - mark_errors
+     - Two back-to-back sectors whose marks are written with 2 and 1 NRZI
+       errors. Two errors invert the levels over a stretch of the mark, so
+       only the NRZI distance finds it. Both sectors are delivered clean.
    * - mark_window_end
      - The smallest ``SYNC_WINDOW`` that finds the mark is bisected, each
        trial checked against the twin. The timing loop is frozen from each
@@ -207,7 +211,8 @@ Tests
        ``pslverr`` for undefined and unaligned addresses and the active window, strobes in
        the shadow window, a commit to the zone in use held pending with
        ``pslverr`` on its shadow, a counter cleared in its update cycle and a
-       sticky bit cleared in its event cycle, the timeout and abort counters.
+       sticky bit cleared in its event cycle, the timeout and abort counters,
+       with exactly one timeout from a mark written with 3 errors.
    * - random
      - Two or three reads of one to three sectors with random phases, rate
        offsets within ±2,000 ppm, gaps, zones, zone switches, ready patterns,
@@ -249,10 +254,16 @@ Tests
        runs on to the gate fall. The loop registers at the quiet point must
        equal the twin's.
    * - sync_preambles
-     - 24 preambles at 24.06 dB with random phase and offset, each read
+     - 24 preambles at 24.21 dB with random phase and offset, each read
        falling about 300 bits into the data field. Marks, timeouts and
        ``SYNC_POS`` must equal the twin's, and the misses are listed
        (``+PREAMBLES=N`` runs more).
+   * - sync_replay
+     - The 18 preambles that missed the former mark 0xB6CD58 in ``make
+       sync-target`` at 24.06 dB, one per seed 1 to 18, replayed with their
+       seed, rise word, lead, phase and offset so that the ADC noise is the
+       same. Each must be framed within half a bit of the track's first data
+       bit, with events and ``SYNC_POS`` equal to the twin's.
    * - reset_phases
      - ``rst_n`` alone is pulsed for three cycles in the preamble, the mark
        search, the data field, the decode (600 cycles after c(k_last)) and
@@ -541,19 +552,33 @@ point.
 Sync target
 -----------
 
-``tcr_sync_target`` runs 2,000 reads through the twin alone at the SNR at
-which the zone's detector gives BER 1e-3 (24.06 dB for d20 from ``make
-ber``). Each read starts 4 to 24 bits into a 512-bit preamble at a random
-phase and an offset drawn uniformly within ±2,000 ppm, and ends 256 data bits
-after the mark. A mark counts when bit D was interpolated within half a bit of
-the track's first data bit and at most 16 of the next 256 data bits are wrong.
-Every miss is listed with its seed, phase and offset, and classed as no
-qualification, lock lost (bit phase error above 0.25 at the qualification),
-mark errors, or a mark at a wrong bit. The argument ``ideal`` reads on the bit
-centres at the zone's rate with the timing loop frozen, to separate the
-detector's own mark errors from the loops, and ``gap`` starts each read 8 to
-64 bits before the preamble. sync_preambles repeats a reduced set against the
-design.
+``tcr_sync_target`` first measures the SNR at which the floating-point model
+and the bit-exact chain give BER 1e-3, with the same track, seeds and code as
+``make ber``, and then runs 2,000 reads through the twin alone at each of the
+two. Each read starts 4 to 24 bits into a 512-bit preamble at a random phase
+and an offset drawn uniformly within ±2,000 ppm, and its rise sees the same
+ADC word of the channel's noise, so a read's noise depends on its seed alone.
+A read ends 256 data bits after the mark. A mark counts when bit D was
+interpolated within half a bit of the track's first data bit and at most 16 of
+the next 256 data bits are wrong. The target is judged at the floating-point
+model's SNR. Every miss is listed with its seed, lead, phase and offset, and
+classed as no qualification, lock lost (bit phase error above 0.25 at the
+qualification), mark errors, or a mark at a wrong bit.
+
+At the first SNR the program also prints the decision error rate by track bit
+from 64 bits before the mark to 256 bits after it, beside the rate in field
+bits 20,480 to 24,575 of every tenth read, and the timing phase and frequency
+error, gain and DC as the mark's last bit is decided. It counts the false
+matches at every other end bit of each search window, before and after the
+mark's last bit, and at every end bit of the field's middle window, and gives
+the exact match probability of a uniformly random window.
+
+Arguments select fewer reads (``preambles=``, ``first=``, ``seed=``), a given
+SNR (``snr=``), the rise word (``rise=``), reads on the bit centres with the
+timing loop frozen (``mode=ideal``) or starting 8 to 64 bits before the
+preamble (``mode=gap``), and the decisions of each read around the mark
+(``dump``). sync_preambles repeats a reduced set against the design, and
+sync_replay replays single reads.
 
 Detector BER target
 -------------------
@@ -608,10 +633,8 @@ Limits
   A ``ZONE_COMMIT`` write completing in the read start's request cycle, or
   one cycle later, must not reach that sector's snapshot, and the twin
   decodes it with the old zone version. The design's ``sts_erasures``
-  differs from the twin's (8 against 10), while a commit completing one
-  cycle before the request gives a match. The list probe places the
-  difference in interleave 3, where the design lists 265 and 657 and the
-  twin 9, 260, 265 and 657.
+  differs from the twin's in the erasure counts, while a commit completing
+  one cycle before the request gives a match.
 - The erasure lists of a dropped sector are not compared, because the twin
   keeps no prediction for it.
 - The scores of the candidates are not visible at the ports or through the
@@ -637,8 +660,6 @@ Limits
   after the third sector's c(k_last). The specification allows at most one
   error in an ADC word. Both runs start at phase 0x9cc0a5, and the design's
   outputs match the twin in both.
-  differs from the twin's (10 against 12), while a commit completing one
-  cycle before the request gives a match.
 - ber_point fails at 23.0 dB with seed 1 and 24 sectors on the detector
   checker's a_mark_with_word. In cycle 78,886 ``det_bus.sector_start`` rises
   in a cycle without a word, one cycle ahead of its word, after the input

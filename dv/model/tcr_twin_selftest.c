@@ -770,7 +770,7 @@ static void run_read(const uint32_t *part, const plan_t *plan)
     if (plan->stall)
         bench.stall_until = last_tap[1] + LATENCY + 200;
 
-    int searched = (bench.zone_valid >> plan->zone_first & 1) && plan->mark_flips <= 2;
+    int searched = (bench.zone_valid >> plan->zone_first & 1) && plan->mark_flips <= TWIN_SYNC_MAX_ERR;
     for (int s = 0; s < plan->sectors && searched; s++) {
         if (last_tap[s] >= gate_low)
             break;
@@ -826,7 +826,7 @@ static void expect_counts(const char *name, const int *want)
     check(tcr_twin_pending() == 0, what, tcr_twin_pending(), 0);
 }
 
-static int run_suite(uint32_t *part, const char *source, int mtr_detector)
+static int run_suite(uint32_t *part, const char *source)
 {
     static const plan_t single = {.sectors = 1, .seed = 1};
     static const plan_t three = {.sectors = 3, .seed = 2};
@@ -900,12 +900,8 @@ static int run_suite(uint32_t *part, const char *source, int mtr_detector)
     run_read(part, &every_symbol);
     expect_counts("every symbol a candidate", (const int[]){25, 1, 24, 1, 1, 1});
 
-    /* Two flipped mark bits break the MTR rule, which only a detector that
-       ignores the code (the designed zone) reads back as written. */
-    if (!mtr_detector) {
-        run_read(part, &two_mark_errors);
-        expect_counts("mark with two bit errors", (const int[]){27, 1, 26, 1, 1, 1});
-    }
+    run_read(part, &two_mark_errors);
+    expect_counts("mark with two bit errors", (const int[]){27, 1, 26, 1, 1, 1});
 
     /* a reset between reads restarts the counts and the sequence number */
     for (int i = 0; i < 3; i++)
@@ -1152,7 +1148,7 @@ int main(int argc, char **argv)
         design_snr = 24.0;
         noisy_snr = 0.0;
         design_zone(part);
-        failures += run_suite(part, "designed zone", 0) != 0;
+        failures += run_suite(part, "designed zone") != 0;
     } else {
         for (int i = 1; i < argc && count < 64; i++)
             found[count++] = strdup(argv[i]);
@@ -1170,7 +1166,7 @@ int main(int argc, char **argv)
             uint32_t closed[ZONE_PARTS];
             memcpy(closed, part, sizeof closed);
             open_loop(part);
-            failures += run_suite(part, found[i], 1) != 0;
+            failures += run_suite(part, found[i]) != 0;
             failures += run_loop_suite(closed, found[i]) != 0;
         }
         free(found[i]);

@@ -16,7 +16,7 @@
 #define TWIN_LATENCY 1344
 #define TWIN_FIELD_BITS 44075
 #define TWIN_USER_BYTES 4096
-#define TWIN_SYNC_MARK 0xB6CD58u
+#define TWIN_SYNC_MARK 0x94882Au
 #define TWIN_SYNC_MAX_ERR 2
 
 #define TWIN_ADC_RING 16
@@ -258,6 +258,9 @@ int twin_eq_gain(const twin_read_t *read);
 int twin_eq_dc(const twin_read_t *read);
 
 void twin_sync_word(twin_read_t *read, int64_t word, int ready);
+
+/* Mark distance of the 24 decisions ending at a bit, latest in bit 0. */
+int twin_sync_distance(uint32_t nrzi, uint32_t levels);
 
 /* Hooks from framing into the sector bookkeeping. */
 void twin_on_mark(twin_read_t *read, int64_t first_bit);
