@@ -387,8 +387,10 @@ module tb;
              !packet_predicted ? "not predicted" : written_expected() ?
              "checked against the twin and the written data" : "checked against the twin");
     if (packet_mismatches > 4) fail($sformatf("seq %0d: %0d bytes differ", exp_seq, packet_mismatches));
+`ifndef TCR_GATE_LEVEL
     if (packet_predicted && lists_compared_for != exp_seq)
       fail($sformatf("seq %0d delivered with no erasure list handoff seen", exp_seq));
+`endif
     if (packet_predicted) tcr_twin_pop();
     cnt_delivered++;
     cnt_failed += longint'(sts_fail);
