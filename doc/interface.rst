@@ -516,8 +516,25 @@ an APB write completed in an earlier cycle) or the loop is off. In a frozen
 word P_m = 0, ΔI_m = 0, Z_m = 0, the errors falling in it are dropped, and an
 unfinished jump keeps its rest for the next word that is not frozen. Frozen
 from the read start, the loop keeps σ = ω and the positions of the open loop.
-The loop acts only in the ADC words of the read, through cycle f + 8, and
-errors still due after that are dropped.
+
+Read end
+^^^^^^^^
+
+The loop runs until the read ends, whatever the sector state, so tracking goes
+on through a timeout, an abort and WAIT_GATE_LOW. The last ADC word in which
+it acts is the word on the port in cycle f + 8, the last cycle of the flush:
+
+- An error due in that word or an earlier one is applied as usual, including
+  its ΔI.
+- An error due in a later ADC word is dropped. Such errors are the acquisition
+  errors of the last groups and the tracking errors of words whose due word
+  lies past cycle f + 8, and also those of words w for which word w + 20 is
+  never emitted.
+- A jump that has not ended is dropped with its rest.
+
+Nothing is carried into the next read, which starts from I = ω·2^16.
+``LOOP_FREQ`` holds ⌊I / 2^16⌋ of the read's last ADC word until the next read
+start loads ω.
 
 .. list-table:: Feedback latencies
    :header-rows: 1

@@ -302,12 +302,15 @@ module tcr_itr
   );
 
   // LOOP FILTER
+  // The loop works one cycle ahead of the NCO, so in the flush's last cycle it
+  // would serve an ADC word past the read. That word is frozen, and the errors
+  // due in it are dropped.
   tcr_itr_loop u_loop (
       .clk         (clk),
       .rst_n       (rst_n),
       .load        (nco_load),
       .omega       (snap.data[F_OMEGA+:OMEGA_W]),
-      .freeze      (cfg.freeze_timing || !loop_on_q || !busy),
+      .freeze      (cfg.freeze_timing || !loop_on_q || !busy || last_cycle),
       .kp_track    (kp_track_q),
       .ki_track    (ki_track_q),
       .acq_valid   (acq_valid),
