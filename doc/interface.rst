@@ -442,7 +442,7 @@ a bit, J = ⌊d·ω / 64⌋ in Q2.24, and after it the 2T samples lie at pattern
 phase ρ = (r + 1) mod 4 if q ≠ 0 and ρ = r if q = 0. The jump moves every
 later bit forward by J, which is less than one bit.
 
-The jump starts in ADC word m_z = A(w_d) + 12:
+The jump starts in ADC word m_z = A(w_d) + 14:
 
 - In word m_z the proportional term is x = min(⌊J / 8⌋, S_MAX -
   ⌊I_(m_z-2) / 2^16⌋) in place of any error, so every step of the group grows
@@ -483,7 +483,7 @@ v_k ≥ 0.
 Acquisition takes the groups m ≥ m_e + 2 whose first bit lies before bit 8·w_t
 (tracking below) and before the next sector start's first bit. It ends at the
 first group that breaks the pattern, which is the preamble's end, and that
-group's error is not used. The error of group m is applied in ADC word m + 4.
+group's error is not used. The error of group m is applied in ADC word m + 5.
 Only the read's first sector uses ``ki_acq``. Back-to-back sectors take it as
 zero, because they keep the frequency that tracking refined, and acquire the
 phase alone.
@@ -504,7 +504,7 @@ fields of the equalizer fields in use for word w. At a read start z_(-1) and
 
    e_w = Σ_(i=0..7) (z_k·ẑ_(k-1) - z_(k-1)·ẑ_k),  k = 8w + i
 
-which is applied in ADC word A(w + 20) + 8, unless a sector starts in words
+which is applied in ADC word A(w + 20) + 9, unless a sector starts in words
 w + 1 to w + 20. The loop thus holds from every sector start until its own
 acquisition.
 
@@ -516,6 +516,36 @@ an APB write completed in an earlier cycle) or the loop is off. In a frozen
 word P_m = 0, ΔI_m = 0, Z_m = 0, the errors falling in it are dropped, and an
 unfinished jump keeps its rest for the next word that is not frozen. Frozen
 from the read start, the loop keeps σ = ω and the positions of the open loop.
+
+Loop delays
+^^^^^^^^^^^
+
+Every feedback of the timing and equalizer loops has the fixed delay below.
+The acquisition loop, from a group to the step that its error changes, closes
+in 5 ADC words, within the 6 that the architecture allows. The integrator
+closes on itself in one ADC word and each equalizer accumulator in one word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feedback
+     - From
+     - Applied in
+   * - Acquisition error (P and ΔI)
+     - Group m
+     - ADC word m + 5
+   * - Tracking error (P and ΔI)
+     - Word w
+     - ADC word A(w + 20) + 9
+   * - Integrator into the step
+     - I_m
+     - Step σ_(m+2)
+   * - Zero-phase jump
+     - Detection word w_d
+     - ADC words from A(w_d) + 14
+   * - Equalizer gain, DC and LMS
+     - Word w
+     - Word w + 20
 
 Read end
 ^^^^^^^^
@@ -535,25 +565,6 @@ it acts is the word on the port in cycle f + 8, the last cycle of the flush:
 Nothing is carried into the next read, which starts from I = ω·2^16.
 ``LOOP_FREQ`` holds ⌊I / 2^16⌋ of the read's last ADC word until the next read
 start loads ω.
-
-.. list-table:: Feedback latencies
-   :header-rows: 1
-
-   * - Feedback
-     - From
-     - Applied in
-   * - Acquisition error
-     - Group m
-     - ADC word m + 4
-   * - Zero-phase jump
-     - Detection word w_d
-     - ADC words from A(w_d) + 12
-   * - Tracking error
-     - Word w
-     - ADC word A(w + 20) + 8
-   * - Equalizer gain, DC and LMS
-     - Word w
-     - Word w + 20
 
 Words and the read gate
 ~~~~~~~~~~~~~~~~~~~~~~~

@@ -290,15 +290,21 @@ module tcr_itr_detect
 
   // ARCTANGENT
   // The octant index is the number of thresholds with 1024 a >= T b, a and b the
-  // smaller and larger magnitude. Every fourth threshold is tested first, then
-  // the three below the first one that failed. The first tests are made for both
-  // orders of |X| and |Y| while the two are compared.
+  // smaller and larger magnitude. Every fourth threshold is tested first, for
+  // both orders of |X| and |Y|, then the three below the first one that failed.
+  // Each test and each count has a stage of its own.
   localparam int unsigned COARSE = OCTANT_STEPS / 4;
   localparam int unsigned COARSE_W = $clog2(COARSE + 1);
+  localparam int unsigned FINE = 3;
+  localparam int unsigned LOW_W = FRAC_W / 2;  // fraction bits of each partial jump
+  localparam int unsigned PARTIAL_W = OMEGA_W + LOW_W;
 
+  // The difference is formed whole so that the product and the test share one carry chain.
   function automatic logic passes(input logic [MAG_W-1:0] minor, input logic [MAG_W-1:0] major,
                                   input logic [TAN_W-1:0] limit);
-    return (PRODUCT_W'(minor) << TAN_SHIFT) >= PRODUCT_W'(major) * PRODUCT_W'(limit);
+    logic signed [PRODUCT_W+1:0] difference;
+    difference = ((PRODUCT_W + 2)'(minor) << TAN_SHIFT) - (PRODUCT_W + 2)'(major) * (PRODUCT_W + 2)'(limit);
+    return !difference[PRODUCT_W+1];
   endfunction
 
   // The tests pass for a run of the lowest thresholds, because these rise, so
@@ -316,11 +322,10 @@ module tcr_itr_detect
     return length;
   endfunction
 
-  logic [   MAG_W-1:0] minor;
-  logic [   MAG_W-1:0] major;
-  logic [  COARSE-1:0] x_minor_passed;
-  logic [  COARSE-1:0] y_minor_passed;
-  logic [COARSE_W-1:0] coarse;
+  logic [ MAG_W-1:0] minor;
+  logic [ MAG_W-1:0] major;
+  logic [COARSE-1:0] x_minor_passed;
+  logic [COARSE-1:0] y_minor_passed;
 
   assign minor = (across > along) ? along : across;
   assign major = (across > along) ? across : along;
@@ -330,49 +335,96 @@ module tcr_itr_detect
       x_minor_passed[j] = passes(s2_x_size, s2_y_size, TAN_LIMIT[4*j+3]);
       y_minor_passed[j] = passes(s2_y_size, s2_x_size, TAN_LIMIT[4*j+3]);
     end
-    coarse = (s2_x_size > s2_y_size) ? run_length(y_minor_passed) : run_length(x_minor_passed);
   end
 
-  logic                s3_valid;
-  logic [COARSE_W-1:0] s3_coarse;
-  logic [   MAG_W-1:0] s3_minor;
-  logic [   MAG_W-1:0] s3_major;
-  logic                s3_upper;
-  logic                s3_zero;
-  logic [         1:0] s3_quadrant;
+  // COARSE TESTS
+  // The magnitudes, quadrant and order stay in the s3 registers until the
+  // next detection, which is a sector later.
+  logic              coarse_valid;
+  logic [COARSE-1:0] coarse_x_minor;
+  logic [COARSE-1:0] coarse_y_minor;
+  logic              coarse_x_larger;
+  logic [ MAG_W-1:0] s3_minor;
+  logic [ MAG_W-1:0] s3_major;
+  logic              s3_upper;
+  logic              s3_zero;
+  logic [       1:0] s3_quadrant;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      s3_valid    <= 1'b0;
-      s3_coarse   <= '0;
-      s3_minor    <= '0;
-      s3_major    <= '0;
-      s3_upper    <= 1'b0;
-      s3_zero     <= 1'b0;
-      s3_quadrant <= '0;
+      coarse_valid    <= 1'b0;
+      coarse_x_minor  <= '0;
+      coarse_y_minor  <= '0;
+      coarse_x_larger <= 1'b0;
+      s3_minor        <= '0;
+      s3_major        <= '0;
+      s3_upper        <= 1'b0;
+      s3_zero         <= 1'b0;
+      s3_quadrant     <= '0;
     end else begin
-      s3_valid <= detect;
+      coarse_valid <= detect;
       if (detect) begin
-        s3_coarse   <= coarse;
-        s3_minor    <= minor;
-        s3_major    <= major;
-        s3_upper    <= across > along;
-        s3_zero     <= along == '0;
-        s3_quadrant <= quadrant;
+        coarse_x_minor  <= x_minor_passed;
+        coarse_y_minor  <= y_minor_passed;
+        coarse_x_larger <= s2_x_size > s2_y_size;
+        s3_minor        <= minor;
+        s3_major        <= major;
+        s3_upper        <= across > along;
+        s3_zero         <= along == '0;
+        s3_quadrant     <= quadrant;
       end
     end
   end
 
-  logic [        2:0] fine_passed;
+  logic [COARSE_W-1:0] coarse;
+
+  assign coarse = coarse_x_larger ? run_length(coarse_y_minor) : run_length(coarse_x_minor);
+
+  // FINE TESTS
+  logic                s3_valid;
+  logic [COARSE_W-1:0] s3_coarse;
+  logic [   TAN_W-1:0] s3_limit  [FINE];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      s3_valid  <= 1'b0;
+      s3_coarse <= '0;
+      s3_limit  <= '{default: '0};
+    end else begin
+      s3_valid <= coarse_valid;
+      if (coarse_valid) begin
+        s3_coarse <= coarse;
+        for (int i = 0; i < FINE; i++) begin
+          s3_limit[i] <= TAN_LIMIT[INDEX_W'(coarse)*INDEX_W'(4)+INDEX_W'(i)];
+        end
+      end
+    end
+  end
+
+  logic            fine_valid;
+  logic [FINE-1:0] fine_passed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      fine_valid  <= 1'b0;
+      fine_passed <= '0;
+    end else begin
+      fine_valid <= s3_valid;
+      if (s3_valid) begin
+        for (int i = 0; i < FINE; i++) begin
+          fine_passed[i] <= passes(s3_minor, s3_major, s3_limit[i]);
+        end
+      end
+    end
+  end
+
+  // OCTANT COUNT
   logic [  INDEX_W:0] octant_count;
   logic [ANGLE_W-1:0] remainder;  // 64 less the octant count
   logic [ANGLE_W-1:0] angle;
+  logic [ FRAC_W-1:0] fraction;
 
   always_comb begin
-    for (int i = 0; i < 3; i++) begin
-      fine_passed[i] =
-          passes(s3_minor, s3_major, TAN_LIMIT[INDEX_W'(s3_coarse)*INDEX_W'(4)+INDEX_W'(i)]);
-    end
     if (s3_coarse != COARSE_W'(COARSE)) begin
       octant_count = {COARSE_W'(s3_coarse), 2'(run_length(COARSE'(fine_passed)))};
     end else begin
@@ -380,27 +432,43 @@ module tcr_itr_detect
     end
   end
 
-  // q in 64ths of a quarter turn; the upper octant counts down from 64
+  // q in 64ths of a quarter turn; the upper octant counts down from 64.
+  // The jump is d = (64 - q) mod 64 in 64ths of a bit.
   assign remainder = ANGLE_W'(ANGLE_STEPS) - ANGLE_W'(octant_count);
   assign angle = s3_zero ? '0 : s3_upper ? remainder : ANGLE_W'(octant_count);
+  assign fraction = s3_zero ? '0 : s3_upper ? FRAC_W'(octant_count) : FRAC_W'(remainder);
 
-  // The jump is d = (64 - q) mod 64 in 64ths of a bit. It is set here, so the
-  // multiply after this stage starts from a register.
-  logic              s4_valid;
-  logic [FRAC_W-1:0] s4_fraction;
-  logic              s4_turned;  // q is not zero
-  logic [       1:0] s4_quadrant;
+  // OMEGA MULTIPLES
+  // The jump is omega times d, taken as two partial products of three bits
+  // each. omega is fixed for the read, so its eight multiples are registers.
+  localparam int unsigned MULTIPLES = 1 << LOW_W;
+
+  logic [PARTIAL_W-1:0] omega_times[MULTIPLES];
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < MULTIPLES; j++) begin
+      omega_times[j] <= PARTIAL_W'(omega) * PARTIAL_W'(j);
+    end
+  end
+
+  logic                 s4_valid;
+  logic [PARTIAL_W-1:0] s4_low;
+  logic [PARTIAL_W-1:0] s4_high;
+  logic                 s4_turned;  // q is not zero
+  logic [          1:0] s4_quadrant;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       s4_valid    <= 1'b0;
-      s4_fraction <= '0;
+      s4_low      <= '0;
+      s4_high     <= '0;
       s4_turned   <= 1'b0;
       s4_quadrant <= '0;
     end else begin
-      s4_valid <= s3_valid;
-      if (s3_valid) begin
-        s4_fraction <= s3_zero ? '0 : s3_upper ? FRAC_W'(octant_count) : FRAC_W'(remainder);
+      s4_valid <= fine_valid;
+      if (fine_valid) begin
+        s4_low      <= omega_times[fraction[LOW_W-1:0]];
+        s4_high     <= omega_times[fraction[FRAC_W-1:LOW_W]];
         s4_turned   <= angle != '0;
         s4_quadrant <= s3_quadrant;
       end
@@ -416,7 +484,7 @@ module tcr_itr_detect
     end else begin
       jump_valid <= s4_valid;
       if (s4_valid) begin
-        jump <= OMEGA_W'(((OMEGA_W + FRAC_W)'(omega) * (OMEGA_W + FRAC_W)'(s4_fraction)) >> FRAC_W);
+        jump <= OMEGA_W'((((OMEGA_W + FRAC_W)'(s4_high) << LOW_W) + (OMEGA_W + FRAC_W)'(s4_low)) >> FRAC_W);
         pattern <= s4_quadrant + 2'(s4_turned);
       end
     end

@@ -171,14 +171,22 @@ module tcr_itr_loop
   end
 
   // ERROR OF THIS ADC WORD
+  // The error is registered once more ahead of its ADC word, so the selection
+  // between the two detectors stays out of the integrator and step sums.
   logic                      error_in;
   logic signed [ PROP_W-1:0] prop_in;
   logic signed [DELTA_W-1:0] delta_in;
 
-  always_comb begin
-    error_in = acq_valid || track_valid_q;
-    prop_in  = acq_valid ? acq_prop : track_prop_q;
-    delta_in = acq_valid ? acq_delta : track_delta_q;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      error_in <= 1'b0;
+      prop_in  <= '0;
+      delta_in <= '0;
+    end else begin
+      error_in <= acq_valid || track_valid_q;
+      prop_in  <= acq_valid ? acq_prop : track_prop_q;
+      delta_in <= acq_valid ? acq_delta : track_delta_q;
+    end
   end
 
   // INTEGRATOR
@@ -338,8 +346,9 @@ module tcr_itr_loop
 
   // STEP MULTIPLES
   // j times the clamped step is the clamp of j times the sum, so no multiple
-  // waits for the clamp. A jump's eighth that is cut to high_q takes multiples
-  // of their own, so the cut does not delay the sums.
+  // waits for the clamp. The jump's eighth lies between the bounds, and one
+  // cut to high_q gives the step maximum, so neither needs the clamp. Each
+  // case has its own sums and the last mux picks one.
   function automatic pos_t step_multiple(input logic signed [PROP_W-1:0] term, input pos_t times,
                                          input pos_t base, input bound_t low, input bound_t high);
     if (bound_t'(term) < low) return pos_t'(STEP_MIN) * times;
@@ -347,24 +356,11 @@ module tcr_itr_loop
     return base + pos_t'(term) * times;
   endfunction
 
-  logic                     jump_first;
-  logic                     jump_cut;
-  logic signed [PROP_W-1:0] prop;  // term when the jump is not cut
-  logic signed [PROP_W-1:0] prop_cut;
+  logic jump_first;
+  logic jump_cut;
 
   assign jump_first = jump_start && jump_state_q == JUMP_IDLE;
-  assign jump_cut   = jump_first && bound_t'(jump_eighth) > high_q;
-  assign prop_cut   = PROP_W'(OMEGA_W'(high_q));
-
-  always_comb begin
-    if (jump_first) begin
-      prop = PROP_W'(jump_eighth);
-    end else if (use_error) begin
-      prop = prop_in;
-    end else begin
-      prop = '0;
-    end
-  end
+  assign jump_cut   = bound_t'(jump_eighth) > high_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -377,10 +373,14 @@ module tcr_itr_loop
       end
     end else begin
       for (int j = 0; j < STEPS; j++) begin
-        if (jump_cut) begin
-          step_mult[j] <= step_multiple(prop_cut, pos_t'(j), integ_mult_q[j], low_q, high_q);
+        if (jump_first && jump_cut) begin
+          step_mult[j] <= pos_t'(STEP_MAX) * pos_t'(j);
+        end else if (jump_first) begin
+          step_mult[j] <= integ_mult_q[j] + pos_t'(jump_eighth) * pos_t'(j);
+        end else if (use_error) begin
+          step_mult[j] <= step_multiple(prop_in, pos_t'(j), integ_mult_q[j], low_q, high_q);
         end else begin
-          step_mult[j] <= step_multiple(prop, pos_t'(j), integ_mult_q[j], low_q, high_q);
+          step_mult[j] <= integ_mult_q[j];
         end
       end
     end

@@ -257,7 +257,7 @@ static int expected_2t(int64_t bit, int rho)
 }
 
 /* Mueller-Muller error of group m on the two-sample values, applied in ADC
-   word m + 4. */
+   word m + 5. */
 static void acquire_group(twin_read_t *read, int64_t m, int64_t first, int count)
 {
     twin_loop_t *loop = &read->loop;

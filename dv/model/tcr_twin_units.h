@@ -28,10 +28,10 @@
 #define TWIN_S_MAX 19173961     /* largest Q2.24 step below 8/7 */
 #define TWIN_ERROR_RING 64      /* loop errors by ADC word */
 #define TWIN_SECTOR_HISTORY 4   /* sector records kept per read */
-#define TWIN_ACQ_LATENCY 4      /* group m to ADC word m + 4 */
-#define TWIN_JUMP_LATENCY 12    /* A(w_d) to the jump's first word */
-#define TWIN_TRACK_WORDS 20     /* word w to A(w + 20) + 8 */
-#define TWIN_TRACK_LATENCY 8
+#define TWIN_ACQ_LATENCY 5      /* group m to ADC word m + 5 */
+#define TWIN_JUMP_LATENCY 14    /* A(w_d) to the jump's first word */
+#define TWIN_TRACK_WORDS 20     /* word w to A(w + 20) + 9 */
+#define TWIN_TRACK_LATENCY 9
 #define TWIN_TRACK_DELAY_MIN 24
 #define TWIN_EQ_WORDS 20        /* result of word v - 20 updates word v */
 #define TWIN_DETECT_RUN 4       /* 2T-like words in a row */

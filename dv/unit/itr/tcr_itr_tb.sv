@@ -218,6 +218,8 @@ module tcr_itr_tb;
   // errors and no freezing. Its bit positions must equal the NCO's.
   localparam longint STEP_MIN = FRAC_ONE;
   localparam longint STEP_MAX = 19_173_961;
+  localparam longint JUMP_LATENCY = 14;  // A(w_d) to the jump's first ADC word
+  localparam longint ACQ_LATENCY = 5;  // group m to the ADC word of its error
   localparam int TAN_LIMIT[32] = '{
       13,
       38,
@@ -389,7 +391,7 @@ module tcr_itr_tb;
           d = (64 - q) % 64;
           jump = (longint'(d) * omega) >>> 6;
           rho = (r + (q != 0)) % 4;
-          m_z = m + 12;
+          m_z = m + JUMP_LATENCY;
         end
         w_done++;
       end
@@ -413,7 +415,7 @@ module tcr_itr_tb;
           endcase
         end
         if (broken) stopped = 1;
-        else errors_at[m+4] = e;
+        else errors_at[m+ACQ_LATENCY] = e;
       end
     end
   endfunction
