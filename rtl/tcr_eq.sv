@@ -260,6 +260,24 @@ module tcr_eq
     end
   end
 
+  // Every pair of lanes has its own copy of the taps in use, kept apart in
+  // synthesis, because one set drives 80 multipliers.
+  localparam int unsigned TAP_COPIES = LANES / 2;
+
+  (* keep *) logic signed [EQ_COEF_W-1:0] lane_tap[TAP_COPIES][EQ_TAPS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lane_tap <= '{default: '0};
+    end else if (in.valid) begin
+      for (int c = 0; c < TAP_COPIES; c++) begin
+        for (int t = 0; t < EQ_TAPS; t++) begin
+          lane_tap[c][t] <= tap_acc_next[t][TAP_ACC_W-1-:EQ_COEF_W];
+        end
+      end
+    end
+  end
+
   // ADAPTED VALUES
   always_comb begin
     for (int t = 0; t < EQ_TAPS; t++) begin
@@ -334,9 +352,11 @@ module tcr_eq
       fir_sum[lane] = '0;
       for (int t = 0; t < EQ_TAPS; t++) begin
         if (lane >= t) begin
-          fir_sum[lane] = fir_sum[lane] + FIR_W'(tap_product(tap[t], s0_sample[lane-t]));
+          fir_sum[lane] = fir_sum[lane] +
+              FIR_W'(tap_product(lane_tap[lane/2][t], s0_sample[lane-t]));
         end else begin
-          fir_sum[lane] = fir_sum[lane] + FIR_W'(tap_product(tap[t], s0_history[t-lane-1]));
+          fir_sum[lane] = fir_sum[lane] +
+              FIR_W'(tap_product(lane_tap[lane/2][t], s0_history[t-lane-1]));
         end
       end
     end

@@ -409,7 +409,6 @@ module tcr_eq_adapt
   // Results of words after the read's last word minus the lag never fall due.
   assign push     = c_valid && !ended_q;
   assign due_word = in_index - WORD_IDX_W'(ADAPT_LAG);
-  assign head     = fifo_q[head_q];
   assign pop      = in_valid && !in_read_start && fill_q != '0 && head.tag == TAG_W'(due_word);
 
   // Results of the previous read are dropped at word 0; its last detector words
@@ -437,6 +436,17 @@ module tcr_eq_adapt
   always_ff @(posedge clk) begin
     if (push) begin
       fifo_q[tail_q] <= c_result;
+    end
+  end
+
+  // The head entry has a register of its own, so the queue's read mux stays
+  // out of the accumulator update. It is loaded from the next entry on a pop,
+  // or from the pushed result when that becomes the head.
+  always_ff @(posedge clk) begin
+    if (push && (fill_q == '0 || (pop && fill_q == (PTR_W + 1)'(1)))) begin
+      head <= c_result;
+    end else if (pop) begin
+      head <= fifo_q[head_q+1'b1];
     end
   end
 
