@@ -57,6 +57,7 @@ module tcr_eq_adapt
 
   typedef logic signed [EXPECT_W-1:0] expect_t;
   typedef logic signed [ERROR_W-1:0] error_t;
+  typedef logic signed [ERROR_W:0] gain_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
   typedef logic signed [1:0] sign_t;  // -1, 0 or +1
 
@@ -283,18 +284,18 @@ module tcr_eq_adapt
   end
 
   // STAGE B: ERRORS AND PHASE PRODUCTS
-  error_t               error     [ LANES];
+  error_t               error   [ LANES];
   logic                 b_valid;
   logic     [TAG_W-1:0] b_tag;
   logic                 b_ready;
   logic                 b_lms;
   logic                 b_track;
-  error_t               b_error   [ LANES];
-  sign_t                b_sign    [ LANES];  // sign of each error
-  sign_t                b_expected[ LANES];  // sign of each expected sample
-  sign_t                b_ysign   [Y_SPAN];
-  product_t             b_late    [ LANES];  // z(k) times expected z(k-1)
-  product_t             b_early   [ LANES];  // z(k-1) times expected z(k)
+  error_t               b_error [ LANES];
+  sign_t                b_sign  [ LANES];  // sign of each error
+  gain_t                b_gain  [ LANES];  // error times the sign of its expected sample
+  sign_t                b_ysign [Y_SPAN];
+  product_t             b_late  [ LANES];  // z(k) times expected z(k-1)
+  product_t             b_early [ LANES];  // z(k-1) times expected z(k)
 
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
@@ -310,11 +311,11 @@ module tcr_eq_adapt
       b_lms   <= 1'b0;
       b_track <= 1'b0;
       for (int i = 0; i < LANES; i++) begin
-        b_error[i]    <= '0;
-        b_sign[i]     <= '0;
-        b_expected[i] <= '0;
-        b_late[i]     <= '0;
-        b_early[i]    <= '0;
+        b_error[i] <= '0;
+        b_sign[i]  <= '0;
+        b_gain[i]  <= '0;
+        b_late[i]  <= '0;
+        b_early[i] <= '0;
       end
       for (int j = 0; j < Y_SPAN; j++) begin
         b_ysign[j] <= '0;
@@ -328,9 +329,15 @@ module tcr_eq_adapt
         b_track <= a_track;
         for (int i = 0; i < LANES; i++) begin
           b_error[i] <= error[i];
-          b_sign[i] <= (error[i] > 0) ? sign_t'(1) : (error[i] < 0) ? sign_t'(-1) : '0;
-          b_expected[i] <= (a_expected[i+1] > 0) ? sign_t'(1) : (a_expected[i+1] < 0) ? sign_t'(-1) : '0;
-          b_late[i] <= product_t'(a_z[i+1]) * product_t'(a_expected[i]);
+          b_sign[i]  <= (error[i] > 0) ? sign_t'(1) : (error[i] < 0) ? sign_t'(-1) : '0;
+          if (a_expected[i+1] > 0) begin
+            b_gain[i] <= gain_t'(error[i]);
+          end else if (a_expected[i+1] < 0) begin
+            b_gain[i] <= -gain_t'(error[i]);
+          end else begin
+            b_gain[i] <= '0;
+          end
+          b_late[i]  <= product_t'(a_z[i+1]) * product_t'(a_expected[i]);
           b_early[i] <= product_t'(a_z[i]) * product_t'(a_expected[i+1]);
         end
         b_ysign <= a_ysign;
@@ -362,13 +369,9 @@ module tcr_eq_adapt
     result.gain  = '0;
     result.dc    = '0;
     for (int i = 0; i < LANES; i++) begin
-      track_sum = track_sum + TRACK_W'(b_late[i]) - TRACK_W'(b_early[i]);
-      result.dc = result.dc + LEVEL_SUM_W'(b_error[i]);
-      if (b_expected[i] > 0) begin
-        result.gain = result.gain + LEVEL_SUM_W'(b_error[i]);
-      end else if (b_expected[i] < 0) begin
-        result.gain = result.gain - LEVEL_SUM_W'(b_error[i]);
-      end
+      track_sum   = track_sum + TRACK_W'(b_late[i]) - TRACK_W'(b_early[i]);
+      result.dc   = result.dc + LEVEL_SUM_W'(b_error[i]);
+      result.gain = result.gain + LEVEL_SUM_W'(b_gain[i]);
     end
     for (int t = 0; t < EQ_TAPS; t++) begin
       lms_sum = '0;
