@@ -752,11 +752,9 @@ and word v uses the updated values. The update is made only if:
 - the 2T preamble of the sector that contains word v was detected at w_d, and
   w ≥ w_d + 4;
 - w is not before the change-over word in effect for word v;
-- the loop's freeze bit is clear when word v enters the equalizer, and its
-  shift field is not zero. Word v enters a few cycles after the last-tap cycle
-  of its last bit, and the exact cycle is not part of this specification, so
-  bits 1 to 3 of ``LOOP_CFG`` should be changed only while no read is active
-  where the adapted values must be predicted;
+- the loop's freeze bit is clear in cycle c(8v + 7), the last-tap cycle of
+  word v's last bit (set by an APB write completed in an earlier cycle), and
+  its shift field is not zero;
 - for LMS, w lies in the data field of its sector, from word ⌈D/8⌉ + 4 to word
   ⌊(D + 44,075)/8⌋ - 1, D being the sector's first data bit.
 
@@ -766,6 +764,13 @@ D ← sat(D - ⌊E_d·2^16 / 2^``dc_shift``⌋), each saturated to its accumulat
 range. On a change-over word the snapshot load replaces the update. Gain and
 DC run from the preamble on, LMS in the data field only, and all three hold
 from each sector start until its 2T detection.
+
+The freeze bits (``LOOP_CFG`` bits 1 to 3) can be written at any time,
+including in the middle of a data field. A write that completes in cycle n
+freezes, or releases, the updates of the words v with c(8v + 7) > n and
+leaves those of earlier words as they were. A frozen loop keeps its
+accumulator, so the values in use and ``EQ_GAIN``, ``EQ_DC`` and ``EQ_TAP``
+hold until the release or the next change-over word.
 
 Detector
 --------

@@ -237,6 +237,12 @@ Tests
      - The equalizer loops frozen in the data field, gain step at shift 6:
        the registers hold, equal the twin's while frozen, and match it again
        after the release.
+   * - eq_freeze_mid_read
+     - The equalizer loops adapting with gain shift 5 are frozen by a write
+       about 2,000 cycles into the data field, at a random cycle. The
+       registers equal the twin's once frozen and after the read, and hold in
+       between. The sector is checked against the twin. A freeze taken one
+       cycle early or late changes ``EQ_GAIN``.
    * - loop_after_timeout
      - A mark with 3 bit errors times out after qualification, so tracking
        runs on to the gate fall. The loop registers at the quiet point must
@@ -360,16 +366,8 @@ Limits
   ``pslverr`` seen and follows it.
 - The cover points of the checker are counted only where the simulator
   reports them.
-- The specification does not give the cycle in which a word "enters" for
-  the equalizer freeze bits. The twin takes the cycle of the ADC word that
-  completes the word, r + 20 + A(v). The design takes them about six cycles
-  later, so eq_freeze fails.
-- The design keeps applying the timing errors that are still due when a read
-  ends in a timeout or an abort with tracking running, after the read's last
-  ADC word, and applies them when ``LOOP_CFG`` is cleared between reads. The
-  twin drops them, because the loop acts only in the read's ADC words, so
-  loop_after_timeout fails and the other tests skip the loop registers after
-  such a read.
+- After a read that ends with timing errors still due, the other tests skip
+  the loop registers, and only loop_after_timeout compares them.
 - With seed 3, counter_races fails on the first sector of the commit step.
   A ``ZONE_COMMIT`` write completing in the read start's request cycle, or
   one cycle later, must not reach that sector's snapshot, and the twin

@@ -128,6 +128,33 @@ module tcr_eq
     end
   end
 
+  // FREEZE BITS
+  // A word enters the equalizer ENTRY_DELAY cycles after the last-tap cycle of
+  // its last bit, and its update takes the freeze bits of that earlier cycle.
+  localparam int unsigned ENTRY_DELAY = 6;
+
+  typedef struct packed {
+    logic gain;
+    logic dc;
+    logic lms;
+  } freeze_t;
+
+  freeze_t freeze_line[ENTRY_DELAY];
+  freeze_t freeze;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      freeze_line <= '{default: '0};
+    end else begin
+      freeze_line[0] <= '{gain: cfg.freeze_gain, dc: cfg.freeze_dc, lms: cfg.freeze_lms};
+      for (int s = 1; s < ENTRY_DELAY; s++) begin
+        freeze_line[s] <= freeze_line[s-1];
+      end
+    end
+  end
+
+  assign freeze = freeze_line[ENTRY_DELAY-1];
+
   // LOOP ERRORS
   logic                          apply_gain;
   logic                          apply_dc;
@@ -150,9 +177,9 @@ module tcr_eq
       .out_read_start (out.read_start),
       .resp           (resp),
       .track_delay    (track_delay),
-      .freeze_gain    (cfg.freeze_gain || gain_shift == '0),
-      .freeze_dc      (cfg.freeze_dc || dc_shift == '0),
-      .freeze_lms     (cfg.freeze_lms || lms_shift == '0),
+      .freeze_gain    (freeze.gain || gain_shift == '0),
+      .freeze_dc      (freeze.dc || dc_shift == '0),
+      .freeze_lms     (freeze.lms || lms_shift == '0),
       .det            (det),
       .syncpos        (syncpos),
       .ted            (ted),

@@ -452,7 +452,7 @@ static void adapt(twin_read_t *read, int64_t word)
     const twin_fields_t *fields = &read->eq_now;
     int64_t source = word - TWIN_EQ_WORDS;
     int slot = WORD(source);
-    uint32_t freeze = read->loop_cfg_now;
+    uint32_t freeze = read->loop_cfg_now; /* as set in c(8v + 7), this cycle */
 
     if (!read->adapt_on || source < 0 || read->result_word[slot] != source || source < read->eq_change)
         return;

@@ -23,6 +23,7 @@
         "loop_freeze": return 70_000;
         "open_loop": return 40_000;
         "eq_freeze": return 30_000;
+        "eq_freeze_mid_read": return 30_000;
         "loop_after_timeout": return 30_000;
         "sync_preambles": return 40_000;
         "reset_phases": return 90_000;
@@ -1029,8 +1030,7 @@
       image[FLD_DC_SHIFT+:FLD_ADAPT_SHIFT_W] = 4'd9;
       set_zone(0, image);
       mark_start();
-      // The word at which a freeze written during a read takes hold is not
-      // specified, so the loops are frozen before the read starts.
+      // Frozen before the read starts, so no word of the read adapts.
       step = "equalizer loops frozen through a read";
       set_loop_cfg(FREEZE_EQ);
       lay_sectors(1);
@@ -1047,6 +1047,52 @@
       end_read_after(laid[0]);
       drain();
       expect_delivered(1);
+      set_loop_cfg('0);
+      set_zone(0, with_phase(case_d20, phase_q));
+    endtask
+
+    // The three equalizer loops are frozen by a write in the middle of the data
+    // field. The registers must hold from then on and equal the twin's, which
+    // takes the freeze from the last-tap cycle of each word's last bit.
+    task automatic test_eq_freeze_mid_read();
+      zone_image_t image = with_phase(case_d20, phase_q);
+      int found_taps[10];
+      int found_gain;
+      int found_dc;
+      int held_taps[10];
+      int held_gain;
+      int held_dc;
+      int taps[10];
+      int gain;
+      int dc;
+      int seq;
+      bring_up();
+      // Steps large enough that a single word's update shows in the registers
+      image[FLD_GAIN_SHIFT+:FLD_ADAPT_SHIFT_W] = 4'd5;
+      image[FLD_DC_SHIFT+:FLD_ADAPT_SHIFT_W] = 4'd9;
+      set_zone(0, image);
+      mark_start();
+      step = "equalizer loops frozen in the data field";
+      lay_sectors(1);
+      begin_read(laid[0], 0, draw_phase());
+      seq = seq_now();
+      expect_sector(laid[0], seq, 1'b0);
+      wait_event_count(EV_SYNC_FOUND, all_events[EV_SYNC_FOUND] + 1, 2000, "mark with the loops running");
+      read_eq(found_taps, found_gain, found_dc);
+      tick(2000 + int'(bus_rng.next() % 64));
+      set_loop_cfg(FREEZE_EQ);
+      tick(100);
+      check_loop_status("frozen in the data field", 1'b0);
+      read_eq(held_taps, held_gain, held_dc);
+      if (held_gain == found_gain && held_dc == found_dc && held_taps == found_taps)
+        fail("equalizer registers did not move between the mark and the freeze; the test misses its case");
+      tick(1500);
+      read_eq(taps, gain, dc);
+      if (gain != held_gain || dc != held_dc || taps != held_taps) fail("equalizer registers moved while frozen");
+      end_read_after(laid[0]);
+      drain();
+      expect_delivered(1);
+      check_loop_status("after the read", 1'b0);
       set_loop_cfg('0);
       set_zone(0, with_phase(case_d20, phase_q));
     endtask
@@ -1631,6 +1677,7 @@
         "loop_freeze": test_loop_freeze();
         "open_loop": test_open_loop();
         "eq_freeze": test_eq_freeze();
+        "eq_freeze_mid_read": test_eq_freeze_mid_read();
         "loop_after_timeout": test_loop_after_timeout();
         "sync_preambles": test_sync_preambles();
         "reset_phases": test_reset_phases();
