@@ -1119,9 +1119,10 @@ aborts at the edge that ends their event pulse, so a read in the next cycle
 returns it. Where a clearing write completes in the cycle of an update, the
 counter ends at the update's amount, so no event is lost.
 
-``LOOP_FREQ``, ``EQ_GAIN``, ``EQ_DC`` and ``EQ_TAP`` show the values in the
-cycle of the read access. The equalizer values change with every adapted word,
-so a set read during a read is coherent only with the loops frozen.
+``EQ_GAIN``, ``EQ_DC`` and ``EQ_TAP`` show the values in the cycle of the read
+access, and ``LOOP_FREQ`` shows ⌊I / 2^16⌋ as it was one cycle earlier. The
+equalizer values change with every adapted word, so a set read during a read is
+coherent only with the loops frozen.
 
 ``EVT_STICKY`` bits are set at the edge that ends the event pulse. A W1C write
 that completes in the cycle of a new event leaves the bit set.

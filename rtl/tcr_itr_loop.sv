@@ -46,7 +46,6 @@ module tcr_itr_loop
   localparam int unsigned FIFO_DEPTH = 16;
   localparam int unsigned PTR_W = $clog2(FIFO_DEPTH);
   localparam int unsigned INT_W = INT_FRAC + 2;
-  localparam int unsigned SUM_W = INT_W + 2;
   localparam int unsigned BOUND_W = OMEGA_W + 1;
   localparam int unsigned PROP_SHIFT = 12;
   localparam int unsigned DELTA_SHIFT = 20;
@@ -55,8 +54,6 @@ module tcr_itr_loop
   typedef logic signed [POS_W-1:0] pos_t;
   typedef logic signed [BOUND_W-1:0] bound_t;
   typedef logic signed [BOUND_W+1:0] excess_t;
-  typedef logic signed [SUM_W-1:0] sum_t;
-  typedef logic signed [SUM_W:0] wide_t;
 
   localparam logic [OMEGA_W-1:0] STEP_MIN = OMEGA_W'(1) << NCO_FRAC_W;
   localparam logic [OMEGA_W-1:0] STEP_MAX = OMEGA_W'(19_173_961);  // largest Q2.24 below 8/7
@@ -172,10 +169,21 @@ module tcr_itr_loop
 
   // ERROR OF THIS ADC WORD
   // The error is registered once more ahead of its ADC word, so the selection
-  // between the two detectors stays out of the integrator and step sums.
+  // between the two detectors stays out of the integrator and step sums. The
+  // increment is saturated to OFFSET_W bits, twice the integrator's window, so
+  // the cut never changes the clamped result.
+  localparam int unsigned OFFSET_W = 37;
+  localparam int unsigned LOW_BITS = INT_FRAC - NCO_FRAC_W;  // integrator bits below the step
+  localparam int unsigned CUT = OFFSET_W - 2;
+
+  typedef logic signed [OFFSET_W-1:0] offset_t;
+
+  logic signed [DELTA_W-1:0] delta_pick;
   logic                      error_in;
   logic signed [ PROP_W-1:0] prop_in;
-  logic signed [DELTA_W-1:0] delta_in;
+  offset_t                   delta_in;
+
+  assign delta_pick = acq_valid ? acq_delta : track_delta_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -185,23 +193,46 @@ module tcr_itr_loop
     end else begin
       error_in <= acq_valid || track_valid_q;
       prop_in  <= acq_valid ? acq_prop : track_prop_q;
-      delta_in <= acq_valid ? acq_delta : track_delta_q;
+      if (delta_pick[DELTA_W-1:CUT] == '0 || delta_pick[DELTA_W-1:CUT] == '1) begin
+        delta_in <= offset_t'(delta_pick);
+      end else if (delta_pick[DELTA_W-1]) begin
+        delta_in <= -(offset_t'(1) <<< CUT);
+      end else begin
+        delta_in <= (offset_t'(1) <<< CUT) - 1'b1;
+      end
     end
   end
 
   // INTEGRATOR
-  // multiples and bounds of the integrator are one ADC word behind it
-  logic [INT_W-1:0] integ_q;
+  // I is kept as an offset from a base B, which is the window's low end with
+  // its 16 bits below the step cleared, so I / 2^16 is B / 2^16 plus the
+  // offset's upper bits with no carry from below. The window is narrower than
+  // 2^34, so the clamp takes two short sums instead of 44-bit ones. Multiples
+  // and bounds of the step are one ADC word behind the integrator.
   logic [INT_W-1:0] integ_low_q;  // read's omega less 1/256 of it, within the step range
   logic [INT_W-1:0] integ_high_q;  // read's omega plus 1/256 of it
   logic [INT_W-1:0] omega_low;
   logic [INT_W-1:0] omega_high;
+  logic [INT_W-1:0] window_base;
+  logic [OMEGA_W-1:0] load_omega;
+  logic [INT_W-1:0] omega_wide;
+  logic [OMEGA_W-1:0] read_omega_q;
+  logic load_q;  // cycle after the read start's load
+  offset_t offset_q;  // I less B
+  offset_t below_q;  // I less the window's low end
+  offset_t above_q;  // window's high end less I
+  offset_t span_q;  // width of the window
+  offset_t offset_low_q;
+  offset_t offset_high_q;
+  logic [OMEGA_W-1:0] base_step_q;  // B / 2^16
+  pos_t base_mult_q[STEPS];
+  logic [OFFSET_W-LOW_BITS-1:0] step_offset;
   logic [OMEGA_W-1:0] integ_step;
   pos_t integ_mult_q[STEPS];
   bound_t low_q;  // step minimum less the integrator
   bound_t high_q;  // step maximum less the integrator
-  logic [INT_W-1:0] integ_sum;
-  logic [INT_W-1:0] integ_next;
+  logic clamp_low;
+  logic clamp_high;
 
   logic [OMEGA_W-1:0] remaining;
   logic jump_active;
@@ -211,64 +242,101 @@ module tcr_itr_loop
   logic [OMEGA_W-1:0] jump_next;
   logic [OMEGA_W-1:0] kick_next;
 
-  assign integ_step = integ_q[INT_FRAC-NCO_FRAC_W+:OMEGA_W];
-  assign integ_sum  = integ_q + INT_W'(delta_in);
-
-  // The bounds are tested on sums of their own rather than on integ_sum, so the
-  // tests and the sum take one carry chain each side by side.
-  always_comb begin
-    if (wide_t'(integ_q) + wide_t'(delta_in) - wide_t'(integ_low_q) < 0) begin
-      integ_next = integ_low_q;
-    end else if (wide_t'(integ_high_q) - wide_t'(integ_q) - wide_t'(delta_in) < 0) begin
-      integ_next = integ_high_q;
-    end else begin
-      integ_next = integ_sum;
-    end
-  end
+  assign step_offset = offset_q[OFFSET_W-1:LOW_BITS];
+  assign integ_step = base_step_q + OMEGA_W'(step_offset);
+  assign clamp_low = below_q + delta_in < 0;
+  assign clamp_high = above_q - delta_in < 0;
 
   // The integrator's window covers twice the rate offsets it must track, so
   // errors of a false 2T detection cannot run it off.
   assign omega_low  = (INT_W'(omega) << (INT_FRAC - NCO_FRAC_W)) - (INT_W'(omega) << (INT_FRAC - NCO_FRAC_W - 8));
   assign omega_high = (INT_W'(omega) << (INT_FRAC - NCO_FRAC_W)) + (INT_W'(omega) << (INT_FRAC - NCO_FRAC_W - 8));
+  assign window_base = {integ_low_q[INT_W-1:LOW_BITS], LOW_BITS'(0)};
+  assign load_omega = load ? omega : read_omega_q;
+  assign omega_wide = INT_W'(read_omega_q) << LOW_BITS;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       integ_low_q  <= INT_MIN;
       integ_high_q <= INT_MAX;
-    end else if (load) begin
-      integ_low_q  <= (omega_low < INT_MIN) ? INT_MIN : omega_low;
-      integ_high_q <= (omega_high > INT_MAX) ? INT_MAX : omega_high;
+      read_omega_q <= STEP_MIN;
+      load_q       <= 1'b0;
+    end else begin
+      load_q <= load;
+      if (load) begin
+        integ_low_q  <= (omega_low < INT_MIN) ? INT_MIN : omega_low;
+        integ_high_q <= (omega_high > INT_MAX) ? INT_MAX : omega_high;
+        read_omega_q <= omega;
+      end
+    end
+  end
+
+  // The offsets are set up in the cycle after the load, from the window's
+  // registered ends, and the step values keep omega for that cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offset_q      <= '0;
+      below_q       <= '0;
+      above_q       <= '0;
+      span_q        <= '0;
+      offset_low_q  <= '0;
+      offset_high_q <= '0;
+      base_step_q   <= STEP_MIN;
+      for (int j = 0; j < STEPS; j++) begin
+        base_mult_q[j] <= pos_t'(STEP_MIN) * pos_t'(j);
+      end
+    end else if (load_q) begin
+      offset_q      <= offset_t'(omega_wide - window_base);
+      below_q       <= offset_t'(omega_wide - integ_low_q);
+      above_q       <= offset_t'(integ_high_q - omega_wide);
+      span_q        <= offset_t'(integ_high_q - integ_low_q);
+      offset_low_q  <= offset_t'(integ_low_q - window_base);
+      offset_high_q <= offset_t'(integ_high_q - window_base);
+      base_step_q   <= integ_low_q[LOW_BITS+:OMEGA_W];
+      for (int j = 0; j < STEPS; j++) begin
+        base_mult_q[j] <= pos_t'(integ_low_q[LOW_BITS+:OMEGA_W]) * pos_t'(j);
+      end
+    end else if (use_error) begin
+      if (clamp_low) begin
+        offset_q <= offset_low_q;
+        below_q  <= '0;
+        above_q  <= span_q;
+      end else if (clamp_high) begin
+        offset_q <= offset_high_q;
+        below_q  <= span_q;
+        above_q  <= '0;
+      end else begin
+        offset_q <= offset_q + delta_in;
+        below_q  <= below_q + delta_in;
+        above_q  <= above_q - delta_in;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      integ_q <= INT_MIN;
-      low_q   <= '0;
-      high_q  <= '0;
+      low_q  <= '0;
+      high_q <= '0;
+      freq   <= STEP_MIN;
       for (int j = 0; j < STEPS; j++) begin
         integ_mult_q[j] <= pos_t'(STEP_MIN) * pos_t'(j);
       end
-    end else if (load) begin
-      integ_q <= INT_W'(omega) << (INT_FRAC - NCO_FRAC_W);
-      low_q   <= bound_t'(STEP_MIN) - bound_t'(omega);
-      high_q  <= bound_t'(STEP_MAX) - bound_t'(omega);
+    end else if (load || load_q) begin
+      low_q  <= bound_t'(STEP_MIN) - bound_t'(load_omega);
+      high_q <= bound_t'(STEP_MAX) - bound_t'(load_omega);
+      freq   <= load_omega;
       for (int j = 0; j < STEPS; j++) begin
-        integ_mult_q[j] <= pos_t'(omega) * pos_t'(j);
+        integ_mult_q[j] <= pos_t'(load_omega) * pos_t'(j);
       end
     end else begin
-      if (use_error) begin
-        integ_q <= integ_next;
-      end
       low_q  <= bound_t'(STEP_MIN) - bound_t'(integ_step);
       high_q <= bound_t'(STEP_MAX) - bound_t'(integ_step);
+      freq   <= integ_step;
       for (int j = 0; j < STEPS; j++) begin
-        integ_mult_q[j] <= pos_t'(integ_step) * pos_t'(j);
+        integ_mult_q[j] <= base_mult_q[j] + pos_t'(step_offset) * pos_t'(j);
       end
     end
   end
-
-  assign freq = integ_step;
 
   // ZERO-PHASE JUMP
   // An eighth of the jump goes on every step of one ADC word's group. What that

@@ -5,59 +5,59 @@ module tcr_itr_chk
     localparam int unsigned COUNT_W = $clog2(LANES + 1),
     localparam int unsigned POS_W   = NCO_FRAC_W + 5
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          read_gate,
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         read_gate,
     // read control
-    input logic                          busy,
-    input logic                          start,
-    input logic                          gate_ok,
-    input logic                          gate_now,
-    input logic                          zone_error,
+    input logic                         busy,
+    input logic                         start,
+    input logic                         gate_ok,
+    input logic                         gate_now,
+    input logic                         zone_error,
     // snapshot
-    input logic                          snap_req,
-    input logic                          snap_active,
-    input logic                          snap_ready,
-    input logic                          start_req,
+    input logic                         snap_req,
+    input logic                         snap_active,
+    input logic                         snap_ready,
+    input logic                         start_req,
     // NCO
-    input logic                          nco_load,
-    input logic        [    OMEGA_W-1:0] omega,
-    input logic                          nco_advance,
-    input logic        [    COUNT_W-1:0] nco_count,
-    input logic signed [      POS_W-1:0] nco_first,
-    input logic signed [      POS_W-1:0] nco_step,
-    input logic signed [      POS_W-1:0] nco_mult        [LANES+1],
-    input logic        [    OMEGA_W-1:0] nco_kick,
+    input logic                         nco_load,
+    input logic        [   OMEGA_W-1:0] omega,
+    input logic                         nco_advance,
+    input logic        [   COUNT_W-1:0] nco_count,
+    input logic signed [     POS_W-1:0] nco_first,
+    input logic signed [     POS_W-1:0] nco_step,
+    input logic signed [     POS_W-1:0] nco_mult        [LANES+1],
+    input logic        [   OMEGA_W-1:0] nco_kick,
     // loop
-    input logic                          freeze,
-    input logic        [NCO_FRAC_W+17:0] integ,
-    input logic                          acq_valid,
-    input logic                          track_valid,
-    input logic                          detect,
-    input logic                          jump_valid,
-    input logic        [    OMEGA_W-1:0] jump,
-    input logic        [    OMEGA_W-1:0] read_omega,
-    input logic                          track_push,
-    input logic                          track_pop,
-    input logic        [            4:0] track_fill,
-    input logic        [            7:0] track_head,
-    input logic        [            7:0] track_due,
-    input logic                          track_set,
-    input logic        [ WORD_IDX_W-1:0] track_word,
-    input logic        [  BIT_IDX_W-1:0] group_first,
+    input logic                         freeze,
+    input logic        [          36:0] integ,                      // integrator offset
+    input logic                         acq_valid,
+    input logic                         track_valid,
+    input logic                         detect,
+    input logic                         jump_valid,
+    input logic        [   OMEGA_W-1:0] jump,
+    input logic        [   OMEGA_W-1:0] read_omega,
+    input logic                         track_push,
+    input logic                         track_pop,
+    input logic        [           4:0] track_fill,
+    input logic        [           7:0] track_head,
+    input logic        [           7:0] track_due,
+    input logic                         track_set,
+    input logic        [WORD_IDX_W-1:0] track_word,
+    input logic        [ BIT_IDX_W-1:0] group_first,
     // sync result and last bit
-    input logic                          found,
-    input logic        [  BIT_IDX_W-1:0] first_bit,
-    input logic                          found_take,
-    input logic                          last_pending,
-    input logic        [  BIT_IDX_W-1:0] last_bit,
-    input logic                          last_ref,
+    input logic                         found,
+    input logic        [ BIT_IDX_W-1:0] first_bit,
+    input logic                         found_take,
+    input logic                         last_pending,
+    input logic        [ BIT_IDX_W-1:0] last_bit,
+    input logic                         last_ref,
     // output word
-    input logic                          out_valid,
-    input logic        [      LANES-1:0] out_gate,
-    input logic                          out_read_start,
-    input logic                          out_sector_start,
-    input logic                          out_read_end
+    input logic                         out_valid,
+    input logic        [     LANES-1:0] out_gate,
+    input logic                         out_read_start,
+    input logic                         out_sector_start,
+    input logic                         out_read_end
 );
 
   // NCO cycle of a group to its output word
@@ -218,7 +218,11 @@ module tcr_itr_chk
   else $error("kick while frozen");
 
   a_freeze_holds_integrator :
-  assert property (@(posedge clk) disable iff (!rst_n) freeze && !nco_load |=> $stable(integ))
+  assert property (@(posedge clk) disable iff (!rst_n) freeze && !nco_load && !$past(
+      nco_load
+  ) |=> $stable(
+      integ
+  ))
   else $error("integrator moved while frozen");
 
   a_freeze_holds_step :
@@ -325,7 +329,7 @@ bind tcr_itr tcr_itr_chk u_itr_chk (
     .nco_mult        (u_nco.step_mult),
     .nco_kick        (u_nco.kick),
     .freeze          (cfg.freeze_timing),
-    .integ           (u_loop.integ_q),
+    .integ           (u_loop.offset_q),
     .acq_valid       (acq_valid),
     .track_valid     (u_loop.track_valid_q),
     .detect          (detect),
