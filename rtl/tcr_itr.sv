@@ -226,9 +226,24 @@ module tcr_itr
   // Groups count from the first bit planned in them. Acquisition runs from the
   // second ADC word after the jump's last kick until the 2T pattern breaks, the
   // first tracking word or the next sector start, whichever comes first.
-  assign group_next = group_first_q + BIT_IDX_W'(nco_count);
-  assign boundary_pass = nco_advance && boundary_pending_q
-      && group_next >= {boundary_word_q, LANE_SHIFT'(0)};
+  // The sector boundary is noted from the registered group start, one cycle
+  // after the NCO passes it, to keep the NCO's count off this path. The
+  // acquisition window already closes on the same test in that cycle.
+  // The next group start is picked from sums made beside the NCO, so its
+  // count only drives a mux.
+  logic [BIT_IDX_W-1:0] group_after[STEPS];
+
+  always_comb begin
+    group_next = group_first_q;
+    for (int j = 0; j < STEPS; j++) begin
+      group_after[j] = group_first_q + BIT_IDX_W'(j);
+      if (nco_count == COUNT_W'(j)) begin
+        group_next = group_after[j];
+      end
+    end
+  end
+
+  assign boundary_pass = boundary_pending_q && group_first_q >= {boundary_word_q, LANE_SHIFT'(0)};
   assign acq_enable = acq_started_q
       && !(track_known_q && group_first_q >= {track_word_q, LANE_SHIFT'(0)})
       && !(boundary_pending_q && group_first_q >= {boundary_word_q, LANE_SHIFT'(0)});

@@ -353,13 +353,11 @@ module tcr_itr_loop
   jump_state_e               jump_state_q;
   logic                      jump_start;
   logic        [OMEGA_W-1:0] jump_eighth;
-  logic        [OMEGA_W-1:0] jump_spread;
   logic        [OMEGA_W-1:0] rest_seven_q;
   logic        [OMEGA_W-1:0] rest_eight_q;
 
   assign jump_start = jump_valid && !freeze;
   assign jump_eighth = jump >> 3;
-  assign jump_spread = (bound_t'(jump_eighth) > high_q) ? OMEGA_W'(high_q) : jump_eighth;
   assign remaining   = (jump_state_q == JUMP_FIRST) ?
       ((count_before == COUNT_W'(LANES)) ? rest_eight_q : rest_seven_q) : jump_q;
   assign jump_active = jump_start || jump_state_q != JUMP_IDLE;
@@ -395,8 +393,15 @@ module tcr_itr_loop
         JUMP_IDLE: begin
           if (jump_start) begin
             jump_state_q <= JUMP_WAIT;
-            rest_seven_q <= jump - OMEGA_W'(7) * jump_spread;
-            rest_eight_q <= jump - OMEGA_W'(8) * jump_spread;
+            // An eighth that is not cut leaves the jump's three low bits after
+            // eight steps, and one eighth more after seven.
+            if (bound_t'(jump_eighth) > high_q) begin
+              rest_seven_q <= jump - OMEGA_W'(7) * OMEGA_W'(high_q);
+              rest_eight_q <= jump - OMEGA_W'(8) * OMEGA_W'(high_q);
+            end else begin
+              rest_seven_q <= jump_eighth + OMEGA_W'(jump[2:0]);
+              rest_eight_q <= OMEGA_W'(jump[2:0]);
+            end
           end
         end
         JUMP_WAIT: jump_state_q <= JUMP_FIRST;
