@@ -214,7 +214,6 @@ module tcr_itr_loop
   logic [INT_W-1:0] omega_low;
   logic [INT_W-1:0] omega_high;
   logic [INT_W-1:0] window_base;
-  logic [OMEGA_W-1:0] load_omega;
   logic [INT_W-1:0] omega_wide;
   logic [OMEGA_W-1:0] read_omega_q;
   logic load_q;  // cycle after the read start's load
@@ -252,7 +251,6 @@ module tcr_itr_loop
   assign omega_low  = (INT_W'(omega) << (INT_FRAC - NCO_FRAC_W)) - (INT_W'(omega) << (INT_FRAC - NCO_FRAC_W - 8));
   assign omega_high = (INT_W'(omega) << (INT_FRAC - NCO_FRAC_W)) + (INT_W'(omega) << (INT_FRAC - NCO_FRAC_W - 8));
   assign window_base = {integ_low_q[INT_W-1:LOW_BITS], LOW_BITS'(0)};
-  assign load_omega = load ? omega : read_omega_q;
   assign omega_wide = INT_W'(read_omega_q) << LOW_BITS;
 
   always_ff @(posedge clk) begin
@@ -272,7 +270,8 @@ module tcr_itr_loop
   end
 
   // The offsets are set up in the cycle after the load, from the window's
-  // registered ends, and the step values keep omega for that cycle.
+  // registered ends. In that cycle the base alone holds omega, so the step
+  // values keep it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       offset_q      <= '0;
@@ -284,6 +283,12 @@ module tcr_itr_loop
       base_step_q   <= STEP_MIN;
       for (int j = 0; j < STEPS; j++) begin
         base_mult_q[j] <= pos_t'(STEP_MIN) * pos_t'(j);
+      end
+    end else if (load) begin
+      offset_q    <= '0;
+      base_step_q <= omega;
+      for (int j = 0; j < STEPS; j++) begin
+        base_mult_q[j] <= pos_t'(omega) * pos_t'(j);
       end
     end else if (load_q) begin
       offset_q      <= offset_t'(omega_wide - window_base);
@@ -321,12 +326,12 @@ module tcr_itr_loop
       for (int j = 0; j < STEPS; j++) begin
         integ_mult_q[j] <= pos_t'(STEP_MIN) * pos_t'(j);
       end
-    end else if (load || load_q) begin
-      low_q  <= bound_t'(STEP_MIN) - bound_t'(load_omega);
-      high_q <= bound_t'(STEP_MAX) - bound_t'(load_omega);
-      freq   <= load_omega;
+    end else if (load) begin
+      low_q  <= bound_t'(STEP_MIN) - bound_t'(omega);
+      high_q <= bound_t'(STEP_MAX) - bound_t'(omega);
+      freq   <= omega;
       for (int j = 0; j < STEPS; j++) begin
-        integ_mult_q[j] <= pos_t'(load_omega) * pos_t'(j);
+        integ_mult_q[j] <= pos_t'(omega) * pos_t'(j);
       end
     end else begin
       low_q  <= bound_t'(STEP_MIN) - bound_t'(integ_step);
