@@ -234,12 +234,12 @@ module tcr_itr
   logic [BIT_IDX_W-1:0] group_after[STEPS];
 
   always_comb begin
-    group_next = group_first_q;
     for (int j = 0; j < STEPS; j++) begin
       group_after[j] = group_first_q + BIT_IDX_W'(j);
-      if (nco_count == COUNT_W'(j)) begin
-        group_next = group_after[j];
-      end
+    end
+    group_next = group_after[LANES];
+    if (nco_count < COUNT_W'(LANES)) begin
+      group_next = group_after[nco_count];
     end
   end
 

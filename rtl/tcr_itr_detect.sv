@@ -84,7 +84,8 @@ module tcr_itr_detect
   dft_t cosine;
   dft_t sine;
   logic [SPREAD_W-1:0] spread;  // sum of |y(k) - y(k-2)|
-  logic [SPREAD_W-1:0] residue[2];  // sums of |y(k) + y(k-2) - y(k-1) - y(k-3)| of each half word
+  logic [SAMPLE_W+2:0] bend_flip[LANES];  // y(k) + y(k-2) - y(k-1) - y(k-3), ones' complement if negative
+  logic [LANES-1:0] bend_sign;
 
   always_comb begin
     for (int i = 0; i < 3; i++) begin
@@ -95,19 +96,17 @@ module tcr_itr_detect
     end
   end
 
-  // Each bend magnitude is summed as its ones' complement plus its sign bit, so
-  // the eight negations share the carry chain of the sum. The two halves of the
-  // residue are added by the 2T test.
+  // Each bend magnitude is kept as its ones' complement and its sign bit, and
+  // the 2T test sums them, so the eight negations share the carry chain of
+  // that sum.
   always_comb begin
     logic signed [  SAMPLE_W:0] difference;
     logic        [  SAMPLE_W:0] magnitude;
     logic signed [SAMPLE_W+2:0] bend;
     logic                       bend_negative;
-    logic                       half;
-    cosine  = '0;
-    sine    = '0;
-    spread  = '0;
-    residue = '{default: '0};
+    cosine = '0;
+    sine   = '0;
+    spread = '0;
     for (int i = 0; i < LANES; i++) begin
       case (i % 4)
         0: cosine = cosine + dft_t'(y[i+3]);
@@ -121,9 +120,8 @@ module tcr_itr_detect
       bend = (SAMPLE_W + 3)'(y[i+3]) + (SAMPLE_W + 3)'(y[i+1]) - (SAMPLE_W + 3)'(y[i+2])
           - (SAMPLE_W + 3)'(y[i]);
       bend_negative = bend[SAMPLE_W+2];
-      half = i >= LANES / 2;
-      residue[half] = residue[half] + SPREAD_W'(bend ^ {(SAMPLE_W + 3) {bend_negative}})
-          + SPREAD_W'(bend_negative);
+      bend_flip[i] = bend ^ {(SAMPLE_W + 3) {bend_negative}};
+      bend_sign[i] = bend_negative;
     end
   end
 
@@ -145,7 +143,8 @@ module tcr_itr_detect
   dft_t                  s1_cosine;
   dft_t                  s1_sine;
   logic [  SPREAD_W-1:0] s1_spread;
-  logic [  SPREAD_W-1:0] s1_residue      [2];
+  logic [  SAMPLE_W+2:0] s1_bend_flip    [LANES];
+  logic [     LANES-1:0] s1_bend_sign;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -155,7 +154,8 @@ module tcr_itr_detect
       s1_cosine       <= '0;
       s1_sine         <= '0;
       s1_spread       <= '0;
-      s1_residue      <= '{default: '0};
+      s1_bend_flip    <= '{default: '0};
+      s1_bend_sign    <= '0;
     end else begin
       s1_valid        <= word_valid;
       s1_sector_start <= word_valid && word_sector_start;
@@ -163,7 +163,8 @@ module tcr_itr_detect
       s1_cosine       <= cosine;
       s1_sine         <= sine;
       s1_spread       <= spread;
-      s1_residue      <= residue;
+      s1_bend_flip    <= bend_flip;
+      s1_bend_sign    <= bend_sign;
     end
   end
 
@@ -172,25 +173,33 @@ module tcr_itr_detect
   // and its residue at most half of it. Spread and residue ignore DC, and every
   // test is a ratio, so the gain does not matter. Random data passes four words
   // in a row about once in 50,000 positions.
-  logic [AMP_W-1:0] amplitude;
-  logic             like;
-  logic             armed_q;
-  logic [RUN_W-1:0] run_q;
-  logic [RUN_W-1:0] run_next;
-  dft_t             cosine_q       [RUN_WORDS-1];
-  dft_t             sine_q         [RUN_WORDS-1];
-  sum_t             cosine_sum;
-  sum_t             sine_sum;
-  sum_t             cosine_negated;
-  sum_t             sine_negated;
-  logic             found;
+  logic [   AMP_W-1:0] amplitude;
+  logic                like;
+  logic                armed_q;
+  logic [   RUN_W-1:0] run_q;
+  logic [   RUN_W-1:0] run_next;
+  dft_t                cosine_q                                             [RUN_WORDS-1];
+  dft_t                sine_q                                               [RUN_WORDS-1];
+  sum_t                cosine_sum;
+  sum_t                sine_sum;
+  sum_t                cosine_negated;
+  sum_t                sine_negated;
+  logic                found;
+
+  logic [SPREAD_W-1:0] residue;  // sum of |y(k) + y(k-2) - y(k-1) - y(k-3)|
+
+  always_comb begin
+    residue = '0;
+    for (int i = 0; i < LANES; i++) begin
+      residue = residue + SPREAD_W'(s1_bend_flip[i]) + SPREAD_W'(s1_bend_sign[i]);
+    end
+  end
 
   assign amplitude = AMP_W'(s1_cosine[DFT_W-1] ? -s1_cosine : s1_cosine)
       + AMP_W'(s1_sine[DFT_W-1] ? -s1_sine : s1_sine);
   assign like = amplitude >= AMP_W'(MIN_AMPLITUDE)
       && (SPREAD_W + 3)'(5) * (SPREAD_W + 3)'(amplitude) >= (SPREAD_W + 3)'(2) * (SPREAD_W + 3)'(s1_spread)
-      && (SPREAD_W + 2)'(2) * ((SPREAD_W + 2)'(s1_residue[0]) + (SPREAD_W + 2)'(s1_residue[1]))
-      <= (SPREAD_W + 2)'(s1_spread);
+      && (SPREAD_W + 2)'(2) * (SPREAD_W + 2)'(residue) <= (SPREAD_W + 2)'(s1_spread);
 
   always_comb begin
     if (!like) begin

@@ -242,9 +242,30 @@ module tcr_itr_loop
   logic [OMEGA_W-1:0] kick_next;
 
   assign step_offset = offset_q[OFFSET_W-1:LOW_BITS];
-  assign integ_step = base_step_q + OMEGA_W'(step_offset);
-  assign clamp_low = below_q + delta_in < 0;
-  assign clamp_high = above_q - delta_in < 0;
+  assign integ_step  = base_step_q + OMEGA_W'(step_offset);
+  // Each sum is split in two halves, the upper one formed for both carries, so
+  // the clamp waits on half a carry chain.
+  localparam int unsigned SPLIT = OFFSET_W / 2;
+
+  function automatic offset_t split_sum(input offset_t a, input offset_t b, input logic carry_in);
+    logic [SPLIT:0] low;
+    logic [OFFSET_W-SPLIT-1:0] high_zero;
+    logic [OFFSET_W-SPLIT-1:0] high_one;
+    low = {1'b0, a[SPLIT-1:0]} + {1'b0, b[SPLIT-1:0]} + (SPLIT + 1)'(carry_in);
+    high_zero = a[OFFSET_W-1:SPLIT] + b[OFFSET_W-1:SPLIT];
+    high_one = a[OFFSET_W-1:SPLIT] + b[OFFSET_W-1:SPLIT] + 1'b1;
+    return {low[SPLIT] ? high_one : high_zero, low[SPLIT-1:0]};
+  endfunction
+
+  offset_t offset_next;
+  offset_t below_next;
+  offset_t above_next;
+
+  assign offset_next = split_sum(offset_q, delta_in, 1'b0);
+  assign below_next = split_sum(below_q, delta_in, 1'b0);
+  assign above_next = split_sum(above_q, ~delta_in, 1'b1);
+  assign clamp_low = below_next[OFFSET_W-1];
+  assign clamp_high = above_next[OFFSET_W-1];
 
   // The integrator's window covers twice the rate offsets it must track, so
   // errors of a false 2T detection cannot run it off.
@@ -311,9 +332,9 @@ module tcr_itr_loop
         below_q  <= span_q;
         above_q  <= '0;
       end else begin
-        offset_q <= offset_q + delta_in;
-        below_q  <= below_q + delta_in;
-        above_q  <= above_q - delta_in;
+        offset_q <= offset_next;
+        below_q  <= below_next;
+        above_q  <= above_next;
       end
     end
   end

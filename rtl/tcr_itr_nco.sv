@@ -24,7 +24,6 @@ module tcr_itr_nco
 
   typedef logic signed [POS_W-1:0] pos_t;
 
-  localparam pos_t LAST_TAP_LIMIT = pos_t'(LANES / 2) <<< NCO_FRAC_W;
   localparam pos_t WORD_SPAN = pos_t'(LANES) <<< NCO_FRAC_W;
 
   // first bit of the word, from its sample 0
@@ -46,11 +45,34 @@ module tcr_itr_nco
     end
   end
 
-  // A bit belongs to this word while its last tap n + 4 is one of the word's samples.
+  // A bit belongs to this word while its last tap n + 4 is one of the word's
+  // samples, that is while its position is below 4. The test takes the integer
+  // parts and the fraction carry apart, so it waits on a 24-bit compare rather
+  // than on the whole sum.
+  localparam int unsigned INT_W = POS_W - NCO_FRAC_W;
+  localparam int unsigned SUM_INT_W = INT_W + 2;
+
+  typedef logic signed [SUM_INT_W-1:0] int_sum_t;
+
+  localparam int_sum_t LAST_INT = int_sum_t'(LANES / 2 - 1);  // largest integer part below the limit
+
+  logic [LANES-1:0] below_limit;
+
+  always_comb begin
+    int_sum_t whole;
+    logic     carry;
+    for (int j = 0; j < LANES; j++) begin
+      whole = int_sum_t'($signed(first_q[POS_W-1:NCO_FRAC_W])) +
+          int_sum_t'($signed(step_mult[j][POS_W-1:NCO_FRAC_W]));
+      carry = step_mult[j][NCO_FRAC_W-1:0] > ~first_q[NCO_FRAC_W-1:0];
+      below_limit[j] = whole < LAST_INT || (whole == LAST_INT && !carry);
+    end
+  end
+
   always_comb begin
     count = '0;
     for (int j = 0; j < LANES; j++) begin
-      if (lane_pos[j] < LAST_TAP_LIMIT) begin
+      if (below_limit[j]) begin
         count = count + COUNT_W'(1);
       end
     end
