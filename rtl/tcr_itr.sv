@@ -81,7 +81,6 @@ module tcr_itr
   logic        [LOOP_SHIFT_W-1:0]               kp_track_q;
   logic        [LOOP_SHIFT_W-1:0]               ki_track_q;
   logic        [   BIT_IDX_W-1:0]               group_first_q;
-  logic        [   BIT_IDX_W-1:0]               group_next;
   logic                                         boundary_pending_q;
   logic        [  WORD_IDX_W-1:0]               boundary_word_q;
   logic                                         boundary_pass;
@@ -229,30 +228,31 @@ module tcr_itr
   // The sector boundary is noted from the registered group start, one cycle
   // after the NCO passes it, to keep the NCO's count off this path. The
   // acquisition window already closes on the same test in that cycle.
-  // The next group start is picked from sums made beside the NCO, so its
-  // count only drives a mux.
-  logic [BIT_IDX_W-1:0] group_after[STEPS];
-
-  always_comb begin
-    for (int j = 0; j < STEPS; j++) begin
-      group_after[j] = group_first_q + BIT_IDX_W'(j);
-    end
-    group_next = group_after[LANES];
-    if (nco_count < COUNT_W'(LANES)) begin
-      group_next = group_after[nco_count];
-    end
-  end
-
   assign boundary_pass = boundary_pending_q && group_first_q >= {boundary_word_q, LANE_SHIFT'(0)};
   assign acq_enable = acq_started_q
       && !(track_known_q && group_first_q >= {track_word_q, LANE_SHIFT'(0)})
       && !(boundary_pending_q && group_first_q >= {boundary_word_q, LANE_SHIFT'(0)});
 
+  // The group start adds the NCO's count to its three low bits only. The word
+  // part steps by at most one, and its successor is kept in a register of its
+  // own, so the count drives a mux and no carry chain.
+  localparam int unsigned GROUP_WORD_W = BIT_IDX_W - LANE_SHIFT;
+
+  logic [GROUP_WORD_W-1:0] group_word_plus_q;  // word part of group_first_q plus one
+  logic [  LANE_SHIFT+1:0] group_low_sum;
+
+  assign group_low_sum = (LANE_SHIFT + 2)'(group_first_q[LANE_SHIFT-1:0]) + (LANE_SHIFT + 2)'(nco_count);
+
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
-      group_first_q <= '0;
+      group_first_q     <= '0;
+      group_word_plus_q <= GROUP_WORD_W'(1);
     end else if (nco_advance) begin
-      group_first_q <= group_next;
+      group_first_q[LANE_SHIFT-1:0] <= group_low_sum[LANE_SHIFT-1:0];
+      if (group_low_sum[LANE_SHIFT]) begin
+        group_first_q[BIT_IDX_W-1:LANE_SHIFT] <= group_word_plus_q;
+        group_word_plus_q <= group_word_plus_q + 1'b1;
+      end
     end
   end
 

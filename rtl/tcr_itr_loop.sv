@@ -170,9 +170,9 @@ module tcr_itr_loop
   // ERROR OF THIS ADC WORD
   // The error is registered once more ahead of its ADC word, so the selection
   // between the two detectors stays out of the integrator and step sums. The
-  // increment is saturated to OFFSET_W bits, twice the integrator's window, so
-  // the cut never changes the clamped result.
-  localparam int unsigned OFFSET_W = 37;
+  // increment is saturated at 2^34, beyond the integrator's window, so the cut
+  // never changes the clamped result.
+  localparam int unsigned OFFSET_W = 36;
   localparam int unsigned LOW_BITS = INT_FRAC - NCO_FRAC_W;  // integrator bits below the step
   localparam int unsigned CUT = OFFSET_W - 2;
 
@@ -207,7 +207,7 @@ module tcr_itr_loop
   // I is kept as an offset from a base B, which is the window's low end with
   // its 16 bits below the step cleared, so I / 2^16 is B / 2^16 plus the
   // offset's upper bits with no carry from below. The window is narrower than
-  // 2^34, so the clamp takes two short sums instead of 44-bit ones. Multiples
+  // 2^34, so the clamp tests are 36-bit sums instead of 44-bit ones. Multiples
   // and bounds of the step are one ADC word behind the integrator.
   logic [INT_W-1:0] integ_low_q;  // read's omega less 1/256 of it, within the step range
   logic [INT_W-1:0] integ_high_q;  // read's omega plus 1/256 of it
@@ -218,9 +218,6 @@ module tcr_itr_loop
   logic [OMEGA_W-1:0] read_omega_q;
   logic load_q;  // cycle after the read start's load
   offset_t offset_q;  // I less B
-  offset_t below_q;  // I less the window's low end
-  offset_t above_q;  // window's high end less I
-  offset_t span_q;  // width of the window
   offset_t offset_low_q;
   offset_t offset_high_q;
   logic [OMEGA_W-1:0] base_step_q;  // B / 2^16
@@ -243,29 +240,14 @@ module tcr_itr_loop
 
   assign step_offset = offset_q[OFFSET_W-1:LOW_BITS];
   assign integ_step  = base_step_q + OMEGA_W'(step_offset);
-  // Each sum is split in two halves, the upper one formed for both carries, so
-  // the clamp waits on half a carry chain.
-  localparam int unsigned SPLIT = OFFSET_W / 2;
-
-  function automatic offset_t split_sum(input offset_t a, input offset_t b, input logic carry_in);
-    logic [SPLIT:0] low;
-    logic [OFFSET_W-SPLIT-1:0] high_zero;
-    logic [OFFSET_W-SPLIT-1:0] high_one;
-    low = {1'b0, a[SPLIT-1:0]} + {1'b0, b[SPLIT-1:0]} + (SPLIT + 1)'(carry_in);
-    high_zero = a[OFFSET_W-1:SPLIT] + b[OFFSET_W-1:SPLIT];
-    high_one = a[OFFSET_W-1:SPLIT] + b[OFFSET_W-1:SPLIT] + 1'b1;
-    return {low[SPLIT] ? high_one : high_zero, low[SPLIT-1:0]};
-  endfunction
-
+  // The bounds are tested on sums of their own rather than on the new offset,
+  // so the tests and the sum take one carry chain each side by side, and only
+  // the offset register waits on them.
   offset_t offset_next;
-  offset_t below_next;
-  offset_t above_next;
 
-  assign offset_next = split_sum(offset_q, delta_in, 1'b0);
-  assign below_next = split_sum(below_q, delta_in, 1'b0);
-  assign above_next = split_sum(above_q, ~delta_in, 1'b1);
-  assign clamp_low = below_next[OFFSET_W-1];
-  assign clamp_high = above_next[OFFSET_W-1];
+  assign offset_next = offset_q + delta_in;
+  assign clamp_low = offset_q + delta_in - offset_low_q < 0;
+  assign clamp_high = offset_high_q - offset_q - delta_in < 0;
 
   // The integrator's window covers twice the rate offsets it must track, so
   // errors of a false 2T detection cannot run it off.
@@ -296,9 +278,6 @@ module tcr_itr_loop
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       offset_q      <= '0;
-      below_q       <= '0;
-      above_q       <= '0;
-      span_q        <= '0;
       offset_low_q  <= '0;
       offset_high_q <= '0;
       base_step_q   <= STEP_MIN;
@@ -313,9 +292,6 @@ module tcr_itr_loop
       end
     end else if (load_q) begin
       offset_q      <= offset_t'(omega_wide - window_base);
-      below_q       <= offset_t'(omega_wide - integ_low_q);
-      above_q       <= offset_t'(integ_high_q - omega_wide);
-      span_q        <= offset_t'(integ_high_q - integ_low_q);
       offset_low_q  <= offset_t'(integ_low_q - window_base);
       offset_high_q <= offset_t'(integ_high_q - window_base);
       base_step_q   <= integ_low_q[LOW_BITS+:OMEGA_W];
@@ -325,16 +301,10 @@ module tcr_itr_loop
     end else if (use_error) begin
       if (clamp_low) begin
         offset_q <= offset_low_q;
-        below_q  <= '0;
-        above_q  <= span_q;
       end else if (clamp_high) begin
         offset_q <= offset_high_q;
-        below_q  <= span_q;
-        above_q  <= '0;
       end else begin
         offset_q <= offset_next;
-        below_q  <= below_next;
-        above_q  <= above_next;
       end
     end
   end
