@@ -369,8 +369,10 @@ module tcr_eq_adapt
     result.gain  = '0;
     result.dc    = '0;
     for (int i = 0; i < LANES; i++) begin
-      track_sum   = track_sum + TRACK_W'(b_late[i]) - TRACK_W'(b_early[i]);
-      result.dc   = result.dc + LEVEL_SUM_W'(b_error[i]);
+      track_sum = track_sum + TRACK_W'(b_late[i]) - TRACK_W'(b_early[i]);
+      result.dc = result.dc + LEVEL_SUM_W'(b_error[i]);
+    end
+    for (int i = 0; i < LANES; i++) begin
       result.gain = result.gain + LEVEL_SUM_W'(b_gain[i]);
     end
     for (int t = 0; t < EQ_TAPS; t++) begin
