@@ -32,6 +32,11 @@ module tcr_itr_chk
     input logic                         freeze,
     input logic        [          36:0] integ,                      // integrator offset
     input logic                         acq_valid,
+    input logic                         use_error,
+    input logic signed [          35:0] offset,
+    input logic signed [          35:0] offset_low,
+    input logic signed [          35:0] offset_high,
+    input logic signed [          35:0] delta_cut,
     input logic                         track_valid,
     input logic                         detect,
     input logic                         jump_valid,
@@ -209,6 +214,36 @@ module tcr_itr_chk
   assert property (@(posedge clk) disable iff (!rst_n) detect |-> ##5 jump_valid)
   else $error("zero-phase jump not five cycles after the 2T detection");
 
+  // The integrator's low halves are set up from the load on, so no error may
+  // be used in the two cycles after it.
+  a_no_error_after_load :
+  assert property (@(posedge clk) disable iff (!rst_n) nco_load |=> !use_error [* 2])
+  else $error("timing error used right after the read start's load");
+
+  // The integrator's split sums must give the clamp of the whole sum.
+  logic signed [35:0] delta_due_q;
+  logic signed [37:0] whole_sum;
+  logic signed [35:0] clamped_q;
+
+  assign whole_sum = 38'(offset) + 38'(delta_due_q);
+
+  always_ff @(posedge clk) begin
+    delta_due_q <= delta_cut;
+    if (whole_sum < 38'(offset_low)) begin
+      clamped_q <= offset_low;
+    end else if (whole_sum > 38'(offset_high)) begin
+      clamped_q <= offset_high;
+    end else begin
+      clamped_q <= 36'(whole_sum);
+    end
+  end
+
+  a_integrator_clamp :
+  assert property (@(posedge clk) disable iff (!rst_n) use_error && !nco_load && !$past(
+      nco_load
+  ) |=> offset == clamped_q)
+  else $error("integrator offset differs from the clamp of its whole sum");
+
   a_errors_apart :
   assert property (@(posedge clk) disable iff (!rst_n) !(acq_valid && track_valid))
   else $error("acquisition and tracking errors in one ADC word");
@@ -331,6 +366,11 @@ bind tcr_itr tcr_itr_chk u_itr_chk (
     .freeze          (cfg.freeze_timing),
     .integ           (u_loop.offset_q),
     .acq_valid       (acq_valid),
+    .use_error       (u_loop.use_error),
+    .offset          (u_loop.offset_q),
+    .offset_low      (u_loop.offset_low_q),
+    .offset_high     (u_loop.offset_high_q),
+    .delta_cut       (u_loop.delta_cut),
     .track_valid     (u_loop.track_valid_q),
     .detect          (detect),
     .jump_valid      (jump_valid),
