@@ -442,7 +442,7 @@ a bit, J = ⌊d·ω / 64⌋ in Q2.24, and after it the 2T samples lie at pattern
 phase ρ = (r + 1) mod 4 if q ≠ 0 and ρ = r if q = 0. The jump moves every
 later bit forward by J, which is less than one bit.
 
-The jump starts in ADC word m_z = A(w_d) + 14:
+The jump starts in ADC word m_z = A(w_d) + 12:
 
 - In word m_z the proportional term is x = min(⌊J / 8⌋, S_MAX -
   ⌊I_(m_z-2) / 2^16⌋) in place of any error, so every step of the group grows
@@ -542,7 +542,7 @@ closes on itself in one ADC word and each equalizer accumulator in one word.
      - Step σ_(m+2)
    * - Zero-phase jump
      - Detection word w_d
-     - ADC words from A(w_d) + 14
+     - ADC words from A(w_d) + 12
    * - Equalizer gain, DC and LMS
      - Word w
      - Word w + 20

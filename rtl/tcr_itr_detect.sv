@@ -299,12 +299,8 @@ module tcr_itr_detect
 
   // ARCTANGENT
   // The octant index is the number of thresholds with 1024 a >= T b, a and b the
-  // smaller and larger magnitude. Every fourth threshold is tested first, for
-  // both orders of |X| and |Y|, then the three below the first one that failed.
-  // Each test and each count has a stage of its own.
-  localparam int unsigned COARSE = OCTANT_STEPS / 4;
-  localparam int unsigned COARSE_W = $clog2(COARSE + 1);
-  localparam int unsigned FINE = 3;
+  // smaller and larger magnitude. All 32 tests are made for both orders of |X|
+  // and |Y| while the two are compared, and the count has a stage of its own.
   localparam int unsigned LOW_W = FRAC_W / 2;  // fraction bits of each partial jump
   localparam int unsigned PARTIAL_W = OMEGA_W + LOW_W;
 
@@ -316,8 +312,49 @@ module tcr_itr_detect
     return !difference[PRODUCT_W+1];
   endfunction
 
-  // The tests pass for a run of the lowest thresholds, because these rise, so
-  // the count is the place of the last test that passes.
+  logic [OCTANT_STEPS-1:0] x_minor_passed;
+  logic [OCTANT_STEPS-1:0] y_minor_passed;
+
+  always_comb begin
+    for (int i = 0; i < OCTANT_STEPS; i++) begin
+      x_minor_passed[i] = passes(s2_x_size, s2_y_size, TAN_LIMIT[i]);
+      y_minor_passed[i] = passes(s2_y_size, s2_x_size, TAN_LIMIT[i]);
+    end
+  end
+
+  logic                    s3_valid;
+  logic [OCTANT_STEPS-1:0] s3_passed;
+  logic                    s3_upper;
+  logic                    s3_zero;
+  logic [             1:0] s3_quadrant;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      s3_valid    <= 1'b0;
+      s3_passed   <= '0;
+      s3_upper    <= 1'b0;
+      s3_zero     <= 1'b0;
+      s3_quadrant <= '0;
+    end else begin
+      s3_valid <= detect;
+      if (detect) begin
+        s3_passed   <= (s2_x_size > s2_y_size) ? y_minor_passed : x_minor_passed;
+        s3_upper    <= across > along;
+        s3_zero     <= along == '0;
+        s3_quadrant <= quadrant;
+      end
+    end
+  end
+
+  // OCTANT COUNT
+  // The tests pass for a run of the lowest thresholds, because these rise, so a
+  // count is the place of the last test that passes. Every fourth test gives
+  // the coarse count, and the three tests below the first one that failed
+  // give the rest.
+  localparam int unsigned COARSE = OCTANT_STEPS / 4;
+  localparam int unsigned COARSE_W = $clog2(COARSE + 1);
+  localparam int unsigned FINE = 3;
+
   function automatic logic [COARSE_W-1:0] run_length(input logic [COARSE-1:0] passed);
     logic [  COARSE-1:0] last;
     logic [COARSE_W-1:0] length;
@@ -331,109 +368,22 @@ module tcr_itr_detect
     return length;
   endfunction
 
-  logic [ MAG_W-1:0] minor;
-  logic [ MAG_W-1:0] major;
-  logic [COARSE-1:0] x_minor_passed;
-  logic [COARSE-1:0] y_minor_passed;
-
-  assign minor = (across > along) ? along : across;
-  assign major = (across > along) ? across : along;
+  logic [  COARSE-1:0] coarse_passed;
+  logic [COARSE_W-1:0] s3_coarse;
+  logic [    FINE-1:0] fine_passed;
+  logic [   INDEX_W:0] octant_count;
+  logic [ ANGLE_W-1:0] remainder;  // 64 less the octant count
+  logic [ ANGLE_W-1:0] angle;
+  logic [  FRAC_W-1:0] fraction;
 
   always_comb begin
     for (int j = 0; j < COARSE; j++) begin
-      x_minor_passed[j] = passes(s2_x_size, s2_y_size, TAN_LIMIT[4*j+3]);
-      y_minor_passed[j] = passes(s2_y_size, s2_x_size, TAN_LIMIT[4*j+3]);
+      coarse_passed[j] = s3_passed[4*j+3];
     end
-  end
-
-  // COARSE TESTS
-  // The magnitudes, quadrant and order stay in the s3 registers until the
-  // next detection, which is a sector later.
-  logic              coarse_valid;
-  logic [COARSE-1:0] coarse_x_minor;
-  logic [COARSE-1:0] coarse_y_minor;
-  logic              coarse_x_larger;
-  logic [ MAG_W-1:0] s3_minor;
-  logic [ MAG_W-1:0] s3_major;
-  logic              s3_upper;
-  logic              s3_zero;
-  logic [       1:0] s3_quadrant;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      coarse_valid    <= 1'b0;
-      coarse_x_minor  <= '0;
-      coarse_y_minor  <= '0;
-      coarse_x_larger <= 1'b0;
-      s3_minor        <= '0;
-      s3_major        <= '0;
-      s3_upper        <= 1'b0;
-      s3_zero         <= 1'b0;
-      s3_quadrant     <= '0;
-    end else begin
-      coarse_valid <= detect;
-      if (detect) begin
-        coarse_x_minor  <= x_minor_passed;
-        coarse_y_minor  <= y_minor_passed;
-        coarse_x_larger <= s2_x_size > s2_y_size;
-        s3_minor        <= minor;
-        s3_major        <= major;
-        s3_upper        <= across > along;
-        s3_zero         <= along == '0;
-        s3_quadrant     <= quadrant;
-      end
+    s3_coarse = run_length(coarse_passed);
+    for (int i = 0; i < FINE; i++) begin
+      fine_passed[i] = s3_passed[INDEX_W'(s3_coarse)*INDEX_W'(4)+INDEX_W'(i)];
     end
-  end
-
-  logic [COARSE_W-1:0] coarse;
-
-  assign coarse = coarse_x_larger ? run_length(coarse_y_minor) : run_length(coarse_x_minor);
-
-  // FINE TESTS
-  logic                s3_valid;
-  logic [COARSE_W-1:0] s3_coarse;
-  logic [   TAN_W-1:0] s3_limit  [FINE];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      s3_valid  <= 1'b0;
-      s3_coarse <= '0;
-      s3_limit  <= '{default: '0};
-    end else begin
-      s3_valid <= coarse_valid;
-      if (coarse_valid) begin
-        s3_coarse <= coarse;
-        for (int i = 0; i < FINE; i++) begin
-          s3_limit[i] <= TAN_LIMIT[INDEX_W'(coarse)*INDEX_W'(4)+INDEX_W'(i)];
-        end
-      end
-    end
-  end
-
-  logic            fine_valid;
-  logic [FINE-1:0] fine_passed;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      fine_valid  <= 1'b0;
-      fine_passed <= '0;
-    end else begin
-      fine_valid <= s3_valid;
-      if (s3_valid) begin
-        for (int i = 0; i < FINE; i++) begin
-          fine_passed[i] <= passes(s3_minor, s3_major, s3_limit[i]);
-        end
-      end
-    end
-  end
-
-  // OCTANT COUNT
-  logic [  INDEX_W:0] octant_count;
-  logic [ANGLE_W-1:0] remainder;  // 64 less the octant count
-  logic [ANGLE_W-1:0] angle;
-  logic [ FRAC_W-1:0] fraction;
-
-  always_comb begin
     if (s3_coarse != COARSE_W'(COARSE)) begin
       octant_count = {COARSE_W'(s3_coarse), 2'(run_length(COARSE'(fine_passed)))};
     end else begin
@@ -474,8 +424,8 @@ module tcr_itr_detect
       s4_turned   <= 1'b0;
       s4_quadrant <= '0;
     end else begin
-      s4_valid <= fine_valid;
-      if (fine_valid) begin
+      s4_valid <= s3_valid;
+      if (s3_valid) begin
         s4_low      <= omega_times[fraction[LOW_W-1:0]];
         s4_high     <= omega_times[fraction[FRAC_W-1:LOW_W]];
         s4_turned   <= angle != '0;

@@ -209,10 +209,10 @@ module tcr_itr_chk
   assert property (@(posedge clk) disable iff (!rst_n) jump_valid |-> jump < read_omega)
   else $error("zero-phase jump of a bit or more");
 
-  // The zero-phase start takes five cycles from the detection to the jump size.
+  // The zero-phase start takes three cycles from the detection to the jump size.
   a_jump_after_detection :
-  assert property (@(posedge clk) disable iff (!rst_n) detect |-> ##5 jump_valid)
-  else $error("zero-phase jump not five cycles after the 2T detection");
+  assert property (@(posedge clk) disable iff (!rst_n) detect |-> ##3 jump_valid)
+  else $error("zero-phase jump not three cycles after the 2T detection");
 
   // The integrator's low halves are set up from the load on, so no error may
   // be used in the two cycles after it.

@@ -29,7 +29,7 @@
 #define TWIN_ERROR_RING 64      /* loop errors by ADC word */
 #define TWIN_SECTOR_HISTORY 4   /* sector records kept per read */
 #define TWIN_ACQ_LATENCY 5      /* group m to ADC word m + 5 */
-#define TWIN_JUMP_LATENCY 14    /* A(w_d) to the jump's first word */
+#define TWIN_JUMP_LATENCY 12    /* A(w_d) to the jump's first word */
 #define TWIN_TRACK_WORDS 20     /* word w to A(w + 20) + 9 */
 #define TWIN_TRACK_LATENCY 9
 #define TWIN_TRACK_DELAY_MIN 24

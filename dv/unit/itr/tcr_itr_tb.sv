@@ -218,7 +218,7 @@ module tcr_itr_tb;
   // errors and no freezing. Its bit positions must equal the NCO's.
   localparam longint STEP_MIN = FRAC_ONE;
   localparam longint STEP_MAX = 19_173_961;
-  localparam longint JUMP_LATENCY = 14;  // A(w_d) to the jump's first ADC word
+  localparam longint JUMP_LATENCY = 12;  // A(w_d) to the jump's first ADC word
   localparam longint ACQ_LATENCY = 5;  // group m to the ADC word of its error
   localparam int TAN_LIMIT[32] = '{
       13,
