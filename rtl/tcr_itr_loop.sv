@@ -178,31 +178,12 @@ module tcr_itr_loop
 
   typedef logic signed [OFFSET_W-1:0] offset_t;
 
-  // Halves of the integrator sums
-  localparam int unsigned SPLIT = OFFSET_W / 2;
-  localparam int unsigned HIGH_W = OFFSET_W - SPLIT;
-
-  typedef logic [SPLIT-1:0] low_t;
-  typedef logic [HIGH_W-1:0] high_t;
-
   logic signed [DELTA_W-1:0] delta_pick;
   logic                      error_in;
   logic signed [ PROP_W-1:0] prop_in;
-  high_t                     delta_in;  // high half of the increment
-
-  offset_t                   delta_cut;
+  offset_t                   delta_in;
 
   assign delta_pick = acq_valid ? acq_delta : track_delta_q;
-
-  always_comb begin
-    if (delta_pick[DELTA_W-1:CUT] == '0 || delta_pick[DELTA_W-1:CUT] == '1) begin
-      delta_cut = offset_t'(delta_pick);
-    end else if (delta_pick[DELTA_W-1]) begin
-      delta_cut = -(offset_t'(1) <<< CUT);
-    end else begin
-      delta_cut = (offset_t'(1) <<< CUT) - 1'b1;
-    end
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -212,7 +193,13 @@ module tcr_itr_loop
     end else begin
       error_in <= acq_valid || track_valid_q;
       prop_in  <= acq_valid ? acq_prop : track_prop_q;
-      delta_in <= delta_cut[OFFSET_W-1:SPLIT];
+      if (delta_pick[DELTA_W-1:CUT] == '0 || delta_pick[DELTA_W-1:CUT] == '1) begin
+        delta_in <= offset_t'(delta_pick);
+      end else if (delta_pick[DELTA_W-1]) begin
+        delta_in <= -(offset_t'(1) <<< CUT);
+      end else begin
+        delta_in <= (offset_t'(1) <<< CUT) - 1'b1;
+      end
     end
   end
 
@@ -253,137 +240,14 @@ module tcr_itr_loop
 
   assign step_offset = offset_q[OFFSET_W-1:LOW_BITS];
   assign integ_step  = base_step_q + OMEGA_W'(step_offset);
-  // CLAMP SUMS
-  // The sum and the two bound tests are split at bit SPLIT. Their low halves
-  // are formed a cycle ahead, because the increment is known a cycle before
-  // its ADC word, for each offset the current word can leave. Only the high
-  // halves and the low halves' carries are left for the word itself.
-  typedef struct packed {
-    low_t       sum;         // low half of the offset plus the increment
-    logic       sum_carry;
-    logic [1:0] low_carry;   // carry out of the low half of the low-bound test
-    logic [1:0] high_carry;  // carry out of the low half of the high-bound test
-  } ahead_t;
-
-  function automatic ahead_t ahead_of(input low_t offset_low, input low_t delta_low,
-                                      input low_t bound_low, input low_t bound_high);
-    logic [SPLIT:0] sum;
-    low_t           bound_low_inverse;
-    low_t           offset_low_inverse;
-    low_t           delta_low_inverse;
-    sum                = (SPLIT + 1)'(offset_low) + (SPLIT + 1)'(delta_low);
-    bound_low_inverse  = ~bound_low;
-    offset_low_inverse = ~offset_low;
-    delta_low_inverse  = ~delta_low;
-    return
-    '{
-        sum: sum[SPLIT-1:0],
-        sum_carry: sum[SPLIT],
-        low_carry:
-        2'(
-        (
-        (
-        SPLIT + 2
-        )'(
-        offset_low
-        ) + (
-        SPLIT + 2
-        )'(
-        delta_low
-        ) + (
-        SPLIT + 2
-        )'(
-        bound_low_inverse
-        ) + (
-        SPLIT + 2
-        )'(
-        1
-        )
-        ) >>
-        SPLIT
-        ),
-        high_carry:
-        2'(
-        (
-        (
-        SPLIT + 2
-        )'(
-        bound_high
-        ) + (
-        SPLIT + 2
-        )'(
-        offset_low_inverse
-        ) + (
-        SPLIT + 2
-        )'(
-        delta_low_inverse
-        ) + (
-        SPLIT + 2
-        )'(
-        2
-        )
-        ) >>
-        SPLIT
-        )
-    }
-    ;
-  endfunction
-
-  ahead_t  ahead_q;
+  // The bounds are tested on sums of their own rather than on the new offset,
+  // so the tests and the sum take one carry chain each side by side, and only
+  // the offset register waits on them.
   offset_t offset_next;
-  high_t   low_test_high;
-  high_t   high_test_high;
 
-  assign offset_next = {
-    high_t'(offset_q[OFFSET_W-1:SPLIT] + delta_in + high_t'(ahead_q.sum_carry)), ahead_q.sum
-  };
-  assign low_test_high = offset_q[OFFSET_W-1:SPLIT] + delta_in
-      + ~offset_low_q[OFFSET_W-1:SPLIT] + high_t'(ahead_q.low_carry);
-  assign high_test_high = offset_high_q[OFFSET_W-1:SPLIT] + ~offset_q[OFFSET_W-1:SPLIT]
-      + ~delta_in + high_t'(ahead_q.high_carry);
-  assign clamp_low = low_test_high[HIGH_W-1];
-  assign clamp_high = high_test_high[HIGH_W-1];
-
-  // The low halves for the next increment are formed for every offset this
-  // word can leave, and the clamp picks one. Around a read start's load they
-  // are not used, because no error falls in the first ADC words.
-  ahead_t ahead_hold;
-  ahead_t ahead_low;
-  ahead_t ahead_high;
-  ahead_t ahead_sum;
-
-  assign ahead_hold = ahead_of(
-      offset_q[SPLIT-1:0], delta_cut[SPLIT-1:0], offset_low_q[SPLIT-1:0], offset_high_q[SPLIT-1:0]
-  );
-  assign ahead_low = ahead_of(
-      offset_low_q[SPLIT-1:0],
-      delta_cut[SPLIT-1:0],
-      offset_low_q[SPLIT-1:0],
-      offset_high_q[SPLIT-1:0]
-  );
-  assign ahead_high = ahead_of(
-      offset_high_q[SPLIT-1:0],
-      delta_cut[SPLIT-1:0],
-      offset_low_q[SPLIT-1:0],
-      offset_high_q[SPLIT-1:0]
-  );
-  assign ahead_sum = ahead_of(
-      ahead_q.sum, delta_cut[SPLIT-1:0], offset_low_q[SPLIT-1:0], offset_high_q[SPLIT-1:0]
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ahead_q <= '0;
-    end else if (!use_error || load || load_q) begin
-      ahead_q <= ahead_hold;
-    end else if (clamp_low) begin
-      ahead_q <= ahead_low;
-    end else if (clamp_high) begin
-      ahead_q <= ahead_high;
-    end else begin
-      ahead_q <= ahead_sum;
-    end
-  end
+  assign offset_next = offset_q + delta_in;
+  assign clamp_low = offset_q + delta_in - offset_low_q < 0;
+  assign clamp_high = offset_high_q - offset_q - delta_in < 0;
 
   // The integrator's window covers twice the rate offsets it must track, so
   // errors of a false 2T detection cannot run it off.

@@ -30,13 +30,12 @@ module tcr_itr_chk
     input logic        [   OMEGA_W-1:0] nco_kick,
     // loop
     input logic                         freeze,
-    input logic        [          36:0] integ,                      // integrator offset
+    input logic signed [          35:0] integ,                      // integrator offset
     input logic                         acq_valid,
     input logic                         use_error,
-    input logic signed [          35:0] offset,
     input logic signed [          35:0] offset_low,
     input logic signed [          35:0] offset_high,
-    input logic signed [          35:0] delta_cut,
+    input logic signed [          35:0] delta,
     input logic                         track_valid,
     input logic                         detect,
     input logic                         jump_valid,
@@ -214,21 +213,13 @@ module tcr_itr_chk
   assert property (@(posedge clk) disable iff (!rst_n) detect |-> ##3 jump_valid)
   else $error("zero-phase jump not three cycles after the 2T detection");
 
-  // The integrator's low halves are set up from the load on, so no error may
-  // be used in the two cycles after it.
-  a_no_error_after_load :
-  assert property (@(posedge clk) disable iff (!rst_n) nco_load |=> !use_error [* 2])
-  else $error("timing error used right after the read start's load");
-
-  // The integrator's split sums must give the clamp of the whole sum.
-  logic signed [35:0] delta_due_q;
+  // The integrator's offset must be the clamp of its whole sum.
   logic signed [37:0] whole_sum;
   logic signed [35:0] clamped_q;
 
-  assign whole_sum = 38'(offset) + 38'(delta_due_q);
+  assign whole_sum = 38'(integ) + 38'(delta);
 
   always_ff @(posedge clk) begin
-    delta_due_q <= delta_cut;
     if (whole_sum < 38'(offset_low)) begin
       clamped_q <= offset_low;
     end else if (whole_sum > 38'(offset_high)) begin
@@ -241,7 +232,7 @@ module tcr_itr_chk
   a_integrator_clamp :
   assert property (@(posedge clk) disable iff (!rst_n) use_error && !nco_load && !$past(
       nco_load
-  ) |=> offset == clamped_q)
+  ) |=> integ == clamped_q)
   else $error("integrator offset differs from the clamp of its whole sum");
 
   a_errors_apart :
@@ -367,10 +358,9 @@ bind tcr_itr tcr_itr_chk u_itr_chk (
     .integ           (u_loop.offset_q),
     .acq_valid       (acq_valid),
     .use_error       (u_loop.use_error),
-    .offset          (u_loop.offset_q),
     .offset_low      (u_loop.offset_low_q),
     .offset_high     (u_loop.offset_high_q),
-    .delta_cut       (u_loop.delta_cut),
+    .delta           (u_loop.delta_in),
     .track_valid     (u_loop.track_valid_q),
     .detect          (detect),
     .jump_valid      (jump_valid),
