@@ -300,7 +300,9 @@ module tcr_itr_detect
   // ARCTANGENT
   // The octant index is the number of thresholds with 1024 a >= T b, a and b the
   // smaller and larger magnitude. All 32 tests are made for both orders of |X|
-  // and |Y| while the two are compared, and the count has a stage of its own.
+  // and |Y| and registered apart, and the count stage picks one set. Picking
+  // before the register would let synthesis share one set of tests behind a
+  // mux of the magnitudes, which is too slow.
   localparam int unsigned LOW_W = FRAC_W / 2;  // fraction bits of each partial jump
   localparam int unsigned PARTIAL_W = OMEGA_W + LOW_W;
 
@@ -323,6 +325,9 @@ module tcr_itr_detect
   end
 
   logic                    s3_valid;
+  logic [OCTANT_STEPS-1:0] s3_x_minor;
+  logic [OCTANT_STEPS-1:0] s3_y_minor;
+  logic                    s3_x_larger;
   logic [OCTANT_STEPS-1:0] s3_passed;
   logic                    s3_upper;
   logic                    s3_zero;
@@ -331,14 +336,18 @@ module tcr_itr_detect
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       s3_valid    <= 1'b0;
-      s3_passed   <= '0;
+      s3_x_minor  <= '0;
+      s3_y_minor  <= '0;
+      s3_x_larger <= 1'b0;
       s3_upper    <= 1'b0;
       s3_zero     <= 1'b0;
       s3_quadrant <= '0;
     end else begin
       s3_valid <= detect;
       if (detect) begin
-        s3_passed   <= (s2_x_size > s2_y_size) ? y_minor_passed : x_minor_passed;
+        s3_x_minor  <= x_minor_passed;
+        s3_y_minor  <= y_minor_passed;
+        s3_x_larger <= s2_x_size > s2_y_size;
         s3_upper    <= across > along;
         s3_zero     <= along == '0;
         s3_quadrant <= quadrant;
@@ -375,6 +384,8 @@ module tcr_itr_detect
   logic [ ANGLE_W-1:0] remainder;  // 64 less the octant count
   logic [ ANGLE_W-1:0] angle;
   logic [  FRAC_W-1:0] fraction;
+
+  assign s3_passed = s3_x_larger ? s3_y_minor : s3_x_minor;
 
   always_comb begin
     for (int j = 0; j < COARSE; j++) begin
