@@ -18,8 +18,9 @@ module tcr_eq
   localparam int unsigned PRODUCT_W = EQ_COEF_W + SAMPLE_W;
   localparam int unsigned FIR_W = PRODUCT_W + $clog2(EQ_TAPS);
   localparam int unsigned SCALED_W = FIR_W + EQ_GAIN_W + 1;
-  localparam int unsigned GAIN_SPLIT = EQ_GAIN_W / 2;  // gain bits of the low partial product
-  localparam int unsigned PARTIAL_W = FIR_W + GAIN_SPLIT;
+  localparam int unsigned GAIN_LOW = 4;  // gain bits of the low partial product
+  localparam int unsigned GAIN_MID = 7;  // first gain bit of the high partial product
+  localparam int unsigned PARTIAL_W = FIR_W + GAIN_LOW;
   localparam int unsigned ROUND_SHIFT = 16;
   localparam int unsigned LEVEL_W = SCALED_W - ROUND_SHIFT + 1;
   localparam int unsigned SLICE_CMP_W = SLICE_W + 2;
@@ -418,8 +419,8 @@ module tcr_eq
   end
 
   // GAIN
-  // The gain multiply is split into two partial products of five gain bits each,
-  // and the rounding stage adds them.
+  // The gain multiply is split into partial products of four, three and three
+  // gain bits, and the rounding stage adds them.
   logic                        s2_valid;
   logic        [    LANES-1:0] s2_gate;
   logic                        s2_read_start;
@@ -428,6 +429,7 @@ module tcr_eq
   logic signed [  EQ_DC_W-1:0] s2_dc;
   logic        [  SLICE_W-1:0] s2_slice;
   logic signed [PARTIAL_W-1:0] s2_low          [LANES];
+  logic signed [PARTIAL_W-1:0] s2_mid          [LANES];
   logic signed [PARTIAL_W-1:0] s2_high         [LANES];
 
   always_ff @(posedge clk) begin
@@ -450,8 +452,9 @@ module tcr_eq
     s2_dc    <= s1_dc;
     s2_slice <= s1_slice;
     for (int lane = 0; lane < LANES; lane++) begin
-      s2_low[lane]  <= s1_fir[lane] * $signed({1'b0, s1_gain[lane][GAIN_SPLIT-1:0]});
-      s2_high[lane] <= s1_fir[lane] * $signed({1'b0, s1_gain[lane][EQ_GAIN_W-1:GAIN_SPLIT]});
+      s2_low[lane]  <= s1_fir[lane] * $signed({1'b0, s1_gain[lane][GAIN_LOW-1:0]});
+      s2_mid[lane]  <= s1_fir[lane] * $signed({1'b0, s1_gain[lane][GAIN_MID-1:GAIN_LOW]});
+      s2_high[lane] <= s1_fir[lane] * $signed({1'b0, s1_gain[lane][EQ_GAIN_W-1:GAIN_MID]});
     end
   end
 
@@ -468,8 +471,8 @@ module tcr_eq
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      rounded[lane] = (SCALED_W'(s2_high[lane]) <<< GAIN_SPLIT) + SCALED_W'(s2_low[lane])
-          + ROUND_HALF;
+      rounded[lane] = (SCALED_W'(s2_high[lane]) <<< GAIN_MID) + (SCALED_W'(s2_mid[lane]) <<< GAIN_LOW)
+          + SCALED_W'(s2_low[lane]) + ROUND_HALF;
       level[lane] = LEVEL_W'(rounded[lane] >>> ROUND_SHIFT) + LEVEL_W'(s2_dc);
       if (level[lane] > Z_MAX) begin
         z_next[lane] = EQ_W'(Z_MAX);
