@@ -60,7 +60,7 @@ it yet.
      - high
      - Zero-phase start, short acquisition loop, nominal preamble 512 bits
      - ``make sync-target``, ``rate_offset``, ``half_bit_phase``. The sync
-       target is missed (99.10%), by mark errors, not by acquisition
+       target is missed (99.05%), by mark errors, not by acquisition
    * - R7
      - EDC-dependent candidates arrive 16 at once and after the lists were to
        be handed off

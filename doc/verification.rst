@@ -116,7 +116,8 @@ The twin follows the timing loop one ADC word at a time: the step from the
 integrator two words back and the word's proportional term, the kick and the
 clamps, the 2T detection, the zero-phase jump, Mueller-Muller acquisition on
 the two-sample values, and tracking on the equalized samples and decisions. It
-takes the freeze bits as written over APB. The equalizer keeps its
+takes the freeze bits as written over APB, the equalizer's in the last-tap
+cycle of each word's last bit. The equalizer keeps its
 accumulators and updates each word from the result of the word 20 words back.
 The twin predicts ``LOOP_FREQ``, ``EQ_GAIN``, ``EQ_DC`` and ``EQ_TAP``, and the
 last-tap cycle of every bit of the next four ADC words, so the testbench can
@@ -124,6 +125,12 @@ place gate falls on exact cycles with the loop closed. With ``kp_acq`` at 0, or
 the timing loop frozen from the rise, the positions are those of the open loop,
 which the self-test and the ``open_loop`` test check against the exact read
 geometry.
+
+The loop filter of the timing unit has a testbench of its own
+(dv/unit/itr_loop), because no top-level test drives the integrator to the
+ends of its window. It applies random increments up to the full range at four
+rates and compares ``LOOP_FREQ`` with a Q2.40 integrator clamped as the
+specification says.
 
 Where the specification leaves a choice the twin takes ``track_delay`` from the
 read start's snapshot, a back-to-back sector start for the loops whenever the
@@ -142,7 +149,7 @@ Measured targets
    * - Sync at the exact bit, 2,000 preambles, random phase, ±2,000 ppm,
        24.06 dB (BER 1e-3, zone d20)
      - at least 99.5%
-     - 99.10% (1,982), missed
+     - 99.05% (1,981), missed
      - ``make sync-target``
    * - SNR at BER 1e-3, bit-exact chain against the floating-point receiver,
        zone d20, 1,057,800 bits per point

@@ -57,7 +57,7 @@ make lint elab test mutants
 This is the command that CI runs (`.ci/run`). `lint` runs Verilator `-Wall`
 and slang on the design, `elab` refuses latches, combinational loops and
 undriven or multiply driven nets, `test` runs the C model self-tests, the unit
-testbenches of `tcr_itr` and `tcr_rsdec` and the top-level tests of
+testbenches of `tcr_itr`, its loop filter and `tcr_rsdec` and the top-level tests of
 `dv/tests.list`, and `mutants` runs the mutant table `dv/mutants.tsv`.
 `make ber`, `make sync-target` and `make synth` measure the targets below.
 The tools behind each step are listed in `tools/README.rst`.
@@ -67,36 +67,36 @@ The tools behind each step are listed in `tools/README.rst`.
 | Figure | Target | Result | Make target |
 |---|---|---|---|
 | First beat after the last bit's last-tap ADC cycle | fixed, at most 1,500 | 1,344 in every test | `make test` |
-| Sync at the exact bit, 2,000 preambles, random phase, ±2,000 ppm, BER 1e-3 | at least 99.5% | 99.10% | `make sync-target` |
+| Sync at the exact bit, 2,000 preambles, random phase, ±2,000 ppm, BER 1e-3 | at least 99.5% | 99.05% | `make sync-target` |
 | SNR at BER 1e-3, bit-exact detector against the floating-point model | within 0.2 dB | 24.12 dB against 24.21 dB | `make ber` |
 | Eight back-to-back sectors with 64-bit gaps, errors and erasures | full rate | 8 of 8 delivered, each first beat at L, no overrun | `make test` (`full_rate_b2b`) |
-| Setup slack at 2,590 ps, ASAP7 slow corner, by the synthesis tool's layout estimate | at least 0 | +6 ps | `make synth` |
-| Setup slack at 2,590 ps, netlist timing with an ideal clock | at least 0 | -249 ps (`u_itr`), missed | `make synth` |
-| Cells and registers of the full design, macros as black boxes | none set | 258,689 cells, 33,079 registers | `make synth` |
+| Setup slack at 2,590 ps, ASAP7 slow corner, by the synthesis tool's layout estimate | at least 0 | +2 ps | `make synth` |
+| Setup slack at 2,590 ps, netlist timing with an ideal clock | at least 0 | -333 ps (`u_regs`), missed; `u_itr` -135 ps, `u_eq` +122 ps | `make synth` |
+| Cells and registers of the full design, macros as black boxes | none set | 266,925 cells, 34,327 registers | `make synth` |
 | One-line RTL mutants killed | 30, at most two waived | 28 killed, 2 waived | `make mutants` |
 
 ## Known issues
 
-- Timing missed by netlist timing before placement: worst slack -249 ps in
-  `u_itr` (2T detection), -157 ps in `u_det`, -116 ps in `u_regs` and -106 ps
-  in `u_eq`. Two rounds of RTL restructuring fixed the paths named at the time
-  (sync field end, CRC update, acquisition, equalizer gain), but synthesis
-  spends the freed time on area and other paths fall below zero. A synthesis
-  margin is not set up yet. Placement and routing are not run.
+- Timing missed by netlist timing before placement: worst slack -333 ps in
+  `u_regs`, -181 ps in `u_det` and -135 ps in `u_itr`. The last failing path
+  of `u_itr` is the timing loop's integrator, which must update in one clock.
+  Synthesis builds its 36-bit clamp sums as ripple carries and merges split
+  sums back, so only a synthesis margin or a narrower integrator in the
+  specification can close it. `u_eq` meets with +122 ps. Synthesis spends
+  spare time on area, so the worst slack of a unit moves by up to about 60 ps
+  from run to run. Placement and routing are not run.
 - `counter_races` seed 3 fails: with a commit completing in the read start's
   snapshot request cycle, the first sector reports 8 erasures where the model
   predicts 10, so either the commit reached that snapshot or the loops differ.
 - Mutants M18 and M19 are waived as equivalent (an extra loop iteration that
   writes past an array's end); neither was proved by a tool.
 
-- Sync target missed: 99.10% of 2,000 preambles at the exact bit, against
-  99.5%. Every miss is a mark with more than two decision errors, from the
-  detector's long error events at BER 1e-3.
-- `loop_after_timeout` fails: after a timeout with tracking running,
-  `LOOP_FREQ` reads 0x01014736 where the model expects 0x01014728, so the
-  timing errors still due at the read's end are handled differently.
-- The ADC word at which a freeze of the equalizer loops written during a read
-  takes hold is not specified; only freezes set between reads are checked.
+- Sync target missed: 99.05% of 2,000 preambles at the exact bit (99.10%
+  before the timing loop's pipeline stages), against 99.5%. Every miss is a
+  mark with more than two decision errors, from the detector's long error
+  events at BER 1e-3.
+- The integrator clamp of the timing loop is reached only in the loop
+  filter's own testbench, not in any top-level test.
 - A decision error on the last bit of an EDC block fails that block while the
   next block passes with a wrong first nibble (design review S8).
 - The EDC check misses about 4% of the detector's error events at BER 1e-3,
