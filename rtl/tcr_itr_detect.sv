@@ -314,13 +314,35 @@ module tcr_itr_detect
     return !difference[PRODUCT_W+1];
   endfunction
 
+  // Each group of eight tests reads its own copy of the magnitudes, kept apart
+  // in synthesis, because one pair of registers would drive all 64.
+  localparam int unsigned SIZE_COPIES = 4;
+  localparam int unsigned TESTS_PER_COPY = OCTANT_STEPS / SIZE_COPIES;
+
+  (* keep *)logic [MAG_W-1:0] x_size_copy[SIZE_COPIES];
+  (* keep *)logic [MAG_W-1:0] y_size_copy[SIZE_COPIES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      x_size_copy <= '{default: '0};
+      y_size_copy <= '{default: '0};
+    end else if (found) begin
+      for (int c = 0; c < SIZE_COPIES; c++) begin
+        x_size_copy[c] <= MAG_W'(cosine_sum[SUM_W-1] ? cosine_negated : cosine_sum);
+        y_size_copy[c] <= MAG_W'(sine_negated[SUM_W-1] ? sine_sum : sine_negated);
+      end
+    end
+  end
+
   logic [OCTANT_STEPS-1:0] x_minor_passed;
   logic [OCTANT_STEPS-1:0] y_minor_passed;
 
   always_comb begin
     for (int i = 0; i < OCTANT_STEPS; i++) begin
-      x_minor_passed[i] = passes(s2_x_size, s2_y_size, TAN_LIMIT[i]);
-      y_minor_passed[i] = passes(s2_y_size, s2_x_size, TAN_LIMIT[i]);
+      x_minor_passed[i] =
+          passes(x_size_copy[i/TESTS_PER_COPY], y_size_copy[i/TESTS_PER_COPY], TAN_LIMIT[i]);
+      y_minor_passed[i] =
+          passes(y_size_copy[i/TESTS_PER_COPY], x_size_copy[i/TESTS_PER_COPY], TAN_LIMIT[i]);
     end
   end
 
