@@ -70,21 +70,22 @@ The tools behind each step are listed in `tools/README.rst`.
 | Sync at the exact bit, 2,000 preambles, random phase, ±2,000 ppm, BER 1e-3 | at least 99.5% | 99.05% | `make sync-target` |
 | SNR at BER 1e-3, bit-exact detector against the floating-point model | within 0.2 dB | 24.12 dB against 24.21 dB | `make ber` |
 | Eight back-to-back sectors with 64-bit gaps, errors and erasures | full rate | 8 of 8 delivered, each first beat at L, no overrun | `make test` (`full_rate_b2b`) |
-| Setup slack at 2,590 ps, ASAP7 slow corner, by the synthesis tool's layout estimate | at least 0 | +2 ps | `make synth` |
-| Setup slack at 2,590 ps, netlist timing with an ideal clock | at least 0 | -333 ps (`u_regs`), missed; `u_itr` -135 ps, `u_eq` +122 ps | `make synth` |
-| Cells and registers of the full design, macros as black boxes | none set | 266,925 cells, 34,327 registers | `make synth` |
+| Setup slack at 2,590 ps, ASAP7 slow corner, by the synthesis tool's layout estimate | at least 0 | +1 ps | `make synth` |
+| Setup slack at 2,590 ps, netlist timing with an ideal clock | at least 0 | -234 ps (`u_regs`), missed; `u_itr` -136 ps, `u_eq` +117 ps | `make synth` |
+| Cells and registers of the full design, macros as black boxes | none set | 266,186 cells, 34,431 registers | `make synth` |
 | One-line RTL mutants killed | 30, at most two waived | 28 killed, 2 waived | `make mutants` |
 
 ## Known issues
 
-- Timing missed by netlist timing before placement: worst slack -333 ps in
-  `u_regs`, -181 ps in `u_det` and -135 ps in `u_itr`. The last failing path
-  of `u_itr` is the timing loop's integrator, which must update in one clock.
-  Synthesis builds its 36-bit clamp sums as ripple carries and merges split
-  sums back, so only a synthesis margin or a narrower integrator in the
-  specification can close it. `u_eq` meets with +122 ps. Synthesis spends
-  spare time on area, so the worst slack of a unit moves by up to about 60 ps
-  from run to run. Placement and routing are not run.
+- Timing missed by netlist timing before placement: worst slack -234 ps in
+  `u_regs`, -157 ps in `u_det`, -136 ps in `u_itr` and -41 ps in `u_rsdec`.
+  The last failing path of `u_itr` is the timing loop's integrator, which
+  must update in one clock. Synthesis builds its 36-bit clamp sums as ripple
+  carries and merges split sums back, so only a synthesis margin or a
+  narrower integrator in the specification can close it. `u_eq` meets with
+  +117 ps. Synthesis spends spare time on area, so the worst slack of a unit
+  moves by up to about 60 ps from run to run. Placement and routing are not
+  run.
 - `counter_races` seed 3 fails: with a commit completing in the read start's
   snapshot request cycle, the first sector reports 8 erasures where the model
   predicts 10, so either the commit reached that snapshot or the loops differ.
