@@ -240,6 +240,7 @@ module tcr_itr_loop
 
   assign step_offset = offset_q[OFFSET_W-1:LOW_BITS];
   assign integ_step  = base_step_q + OMEGA_W'(step_offset);
+
   // The bounds are tested on sums of their own rather than on the new offset,
   // so the tests and the sum take one carry chain each side by side, and only
   // the offset register waits on them.
