@@ -488,7 +488,7 @@ v_k ≥ 0.
 Acquisition takes the groups m ≥ m_e + 2 whose first bit lies before bit 8·w_t
 (tracking below) and before the next sector start's first bit. It ends at the
 first group that breaks the pattern, which is the preamble's end, and that
-group's error is not used. The error of group m is applied in ADC word m + 4.
+group's error is not used. The error of group m is applied in ADC word m + 5.
 Only the read's first sector uses ``ki_acq``. Back-to-back sectors take it as
 zero, because they keep the frequency that tracking refined, and acquire the
 phase alone.
@@ -509,7 +509,7 @@ fields of the equalizer fields in use for word w. At a read start z_(-1) and
 
    e_w = Σ_(i=0..7) (z_k·ẑ_(k-1) - z_(k-1)·ẑ_k),  k = 8w + i
 
-which is applied in ADC word A(w + 20) + 8, unless a sector starts in words
+which is applied in ADC word A(w + 20) + 9, unless a sector starts in words
 w + 1 to w + 20. The loop thus holds from every sector start until its own
 acquisition.
 
@@ -521,27 +521,55 @@ an APB write completed in an earlier cycle) or the loop is off. In a frozen
 word P_m = 0, ΔI_m = 0, Z_m = 0, the errors falling in it are dropped, and an
 unfinished jump keeps its rest for the next word that is not frozen. Frozen
 from the read start, the loop keeps σ = ω and the positions of the open loop.
-The loop acts only in the ADC words of the read, through cycle f + 8, and
-errors still due after that are dropped.
 
-.. list-table:: Feedback latencies
+Loop delays
+^^^^^^^^^^^
+
+Every feedback of the timing and equalizer loops has the fixed delay below.
+The acquisition loop, from a group to the step that its error changes, closes
+in 5 ADC words, within the 6 that the architecture allows. The integrator
+closes on itself in one ADC word and each equalizer accumulator in one word.
+
+.. list-table::
    :header-rows: 1
 
    * - Feedback
      - From
      - Applied in
-   * - Acquisition error
+   * - Acquisition error (P and ΔI)
      - Group m
-     - ADC word m + 4
+     - ADC word m + 5
+   * - Tracking error (P and ΔI)
+     - Word w
+     - ADC word A(w + 20) + 9
+   * - Integrator into the step
+     - I_m
+     - Step σ_(m+2)
    * - Zero-phase jump
      - Detection word w_d
      - ADC words from A(w_d) + 12
-   * - Tracking error
-     - Word w
-     - ADC word A(w + 20) + 8
    * - Equalizer gain, DC and LMS
      - Word w
      - Word w + 20
+
+Read end
+^^^^^^^^
+
+The loop runs until the read ends, whatever the sector state, so tracking goes
+on through a timeout, an abort and WAIT_GATE_LOW. The last ADC word in which
+it acts is the word on the port in cycle f + 8, the last cycle of the flush:
+
+- An error due in that word or an earlier one is applied as usual, including
+  its ΔI.
+- An error due in a later ADC word is dropped. Such errors are the acquisition
+  errors of the last groups and the tracking errors of words whose due word
+  lies past cycle f + 8, and also those of words w for which word w + 20 is
+  never emitted.
+- A jump that has not ended is dropped with its rest.
+
+Nothing is carried into the next read, which starts from I = ω·2^16.
+``LOOP_FREQ`` holds ⌊I / 2^16⌋ of the read's last ADC word until the next read
+start loads ω.
 
 Words and the read gate
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -729,11 +757,9 @@ and word v uses the updated values. The update is made only if:
 - the 2T preamble of the sector that contains word v was detected at w_d, and
   w ≥ w_d + 4;
 - w is not before the change-over word in effect for word v;
-- the loop's freeze bit is clear when word v enters the equalizer, and its
-  shift field is not zero. Word v enters a few cycles after the last-tap cycle
-  of its last bit, and the exact cycle is not part of this specification, so
-  bits 1 to 3 of ``LOOP_CFG`` should be changed only while no read is active
-  where the adapted values must be predicted;
+- the loop's freeze bit is clear in cycle c(8v + 7), the last-tap cycle of
+  word v's last bit (set by an APB write completed in an earlier cycle), and
+  its shift field is not zero;
 - for LMS, w lies in the data field of its sector, from word ⌈D/8⌉ + 4 to word
   ⌊(D + 44,075)/8⌋ - 1, D being the sector's first data bit.
 
@@ -743,6 +769,13 @@ D ← sat(D - ⌊E_d·2^16 / 2^``dc_shift``⌋), each saturated to its accumulat
 range. On a change-over word the snapshot load replaces the update. Gain and
 DC run from the preamble on, LMS in the data field only, and all three hold
 from each sector start until its 2T detection.
+
+The freeze bits (``LOOP_CFG`` bits 1 to 3) can be written at any time,
+including in the middle of a data field. A write that completes in cycle n
+freezes, or releases, the updates of the words v with c(8v + 7) > n and
+leaves those of earlier words as they were. A frozen loop keeps its
+accumulator, so the values in use and ``EQ_GAIN``, ``EQ_DC`` and ``EQ_TAP``
+hold until the release or the next change-over word.
 
 Detector
 --------
@@ -1101,9 +1134,10 @@ aborts at the edge that ends their event pulse, so a read in the next cycle
 returns it. Where a clearing write completes in the cycle of an update, the
 counter ends at the update's amount, so no event is lost.
 
-``LOOP_FREQ``, ``EQ_GAIN``, ``EQ_DC`` and ``EQ_TAP`` show the values in the
-cycle of the read access. The equalizer values change with every adapted word,
-so a set read during a read is coherent only with the loops frozen.
+``EQ_GAIN``, ``EQ_DC`` and ``EQ_TAP`` show the values in the cycle of the read
+access, and ``LOOP_FREQ`` shows ⌊I / 2^16⌋ as it was one cycle earlier. The
+equalizer values change with every adapted word, so a set read during a read is
+coherent only with the loops frozen.
 
 ``EVT_STICKY`` bits are set at the edge that ends the event pulse. A W1C write
 that completes in the cycle of a new event leaves the bit set.

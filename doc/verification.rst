@@ -170,7 +170,8 @@ The twin follows the timing loop one ADC word at a time: the step from the
 integrator two words back and the word's proportional term, the kick and the
 clamps, the 2T detection, the zero-phase jump, Mueller-Muller acquisition on
 the two-sample values, and tracking on the equalized samples and decisions. It
-takes the freeze bits as written over APB. The equalizer keeps its
+takes the freeze bits as written over APB, the equalizer's in the last-tap
+cycle of each word's last bit. The equalizer keeps its
 accumulators and updates each word from the result of the word 20 words back.
 The twin predicts ``LOOP_FREQ``, ``EQ_GAIN``, ``EQ_DC`` and ``EQ_TAP``, and the
 last-tap cycle of every bit of the next four ADC words, so the testbench can
@@ -178,6 +179,12 @@ place gate falls on exact cycles with the loop closed. With ``kp_acq`` at 0, or
 the timing loop frozen from the rise, the positions are those of the open loop,
 which the self-test and the ``open_loop`` test check against the exact read
 geometry.
+
+The loop filter of the timing unit has a testbench of its own
+(dv/unit/itr_loop), because no top-level test drives the integrator to the
+ends of its window. It applies random increments up to the full range at four
+rates and compares ``LOOP_FREQ`` with a Q2.40 integrator clamped as the
+specification says.
 
 Where the specification leaves a choice the twin takes ``track_delay`` from the
 read start's snapshot, a back-to-back sector start for the loops whenever the

@@ -18,8 +18,9 @@ module tcr_eq
   localparam int unsigned PRODUCT_W = EQ_COEF_W + SAMPLE_W;
   localparam int unsigned FIR_W = PRODUCT_W + $clog2(EQ_TAPS);
   localparam int unsigned SCALED_W = FIR_W + EQ_GAIN_W + 1;
-  localparam int unsigned GAIN_SPLIT = EQ_GAIN_W / 2;  // gain bits of the low partial product
-  localparam int unsigned PARTIAL_W = FIR_W + GAIN_SPLIT;
+  localparam int unsigned GAIN_LOW = 4;  // gain bits of the low partial product
+  localparam int unsigned GAIN_MID = 7;  // first gain bit of the high partial product
+  localparam int unsigned PARTIAL_W = FIR_W + GAIN_LOW;
   localparam int unsigned ROUND_SHIFT = 16;
   localparam int unsigned LEVEL_W = SCALED_W - ROUND_SHIFT + 1;
   localparam int unsigned SLICE_CMP_W = SLICE_W + 2;
@@ -128,6 +129,33 @@ module tcr_eq
     end
   end
 
+  // FREEZE BITS
+  // A word enters the equalizer ENTRY_DELAY cycles after the last-tap cycle of
+  // its last bit, and its update takes the freeze bits of that earlier cycle.
+  localparam int unsigned ENTRY_DELAY = 6;
+
+  typedef struct packed {
+    logic gain;
+    logic dc;
+    logic lms;
+  } freeze_t;
+
+  freeze_t freeze_line[ENTRY_DELAY];
+  freeze_t freeze;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      freeze_line <= '{default: '0};
+    end else begin
+      freeze_line[0] <= '{gain: cfg.freeze_gain, dc: cfg.freeze_dc, lms: cfg.freeze_lms};
+      for (int s = 1; s < ENTRY_DELAY; s++) begin
+        freeze_line[s] <= freeze_line[s-1];
+      end
+    end
+  end
+
+  assign freeze = freeze_line[ENTRY_DELAY-1];
+
   // LOOP ERRORS
   logic                          apply_gain;
   logic                          apply_dc;
@@ -150,9 +178,9 @@ module tcr_eq
       .out_read_start (out.read_start),
       .resp           (resp),
       .track_delay    (track_delay),
-      .freeze_gain    (cfg.freeze_gain || gain_shift == '0),
-      .freeze_dc      (cfg.freeze_dc || dc_shift == '0),
-      .freeze_lms     (cfg.freeze_lms || lms_shift == '0),
+      .freeze_gain    (freeze.gain || gain_shift == '0),
+      .freeze_dc      (freeze.dc || dc_shift == '0),
+      .freeze_lms     (freeze.lms || lms_shift == '0),
       .det            (det),
       .syncpos        (syncpos),
       .ted            (ted),
@@ -260,6 +288,24 @@ module tcr_eq
     end
   end
 
+  // Every pair of lanes has its own copy of the taps in use, kept apart in
+  // synthesis, because one set drives 80 multipliers.
+  localparam int unsigned TAP_COPIES = LANES / 2;
+
+  (* keep *) logic signed [EQ_COEF_W-1:0] lane_tap[TAP_COPIES][EQ_TAPS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lane_tap <= '{default: '0};
+    end else if (in.valid) begin
+      for (int c = 0; c < TAP_COPIES; c++) begin
+        for (int t = 0; t < EQ_TAPS; t++) begin
+          lane_tap[c][t] <= tap_acc_next[t][TAP_ACC_W-1-:EQ_COEF_W];
+        end
+      end
+    end
+  end
+
   // ADAPTED VALUES
   always_comb begin
     for (int t = 0; t < EQ_TAPS; t++) begin
@@ -334,9 +380,11 @@ module tcr_eq
       fir_sum[lane] = '0;
       for (int t = 0; t < EQ_TAPS; t++) begin
         if (lane >= t) begin
-          fir_sum[lane] = fir_sum[lane] + FIR_W'(tap_product(tap[t], s0_sample[lane-t]));
+          fir_sum[lane] = fir_sum[lane] +
+              FIR_W'(tap_product(lane_tap[lane/2][t], s0_sample[lane-t]));
         end else begin
-          fir_sum[lane] = fir_sum[lane] + FIR_W'(tap_product(tap[t], s0_history[t-lane-1]));
+          fir_sum[lane] = fir_sum[lane] +
+              FIR_W'(tap_product(lane_tap[lane/2][t], s0_history[t-lane-1]));
         end
       end
     end
@@ -371,8 +419,8 @@ module tcr_eq
   end
 
   // GAIN
-  // The gain multiply is split into two partial products of five gain bits each,
-  // and the rounding stage adds them.
+  // The gain multiply is split into partial products of four, three and three
+  // gain bits, and the rounding stage adds them.
   logic                        s2_valid;
   logic        [    LANES-1:0] s2_gate;
   logic                        s2_read_start;
@@ -381,6 +429,7 @@ module tcr_eq
   logic signed [  EQ_DC_W-1:0] s2_dc;
   logic        [  SLICE_W-1:0] s2_slice;
   logic signed [PARTIAL_W-1:0] s2_low          [LANES];
+  logic signed [PARTIAL_W-1:0] s2_mid          [LANES];
   logic signed [PARTIAL_W-1:0] s2_high         [LANES];
 
   always_ff @(posedge clk) begin
@@ -403,8 +452,9 @@ module tcr_eq
     s2_dc    <= s1_dc;
     s2_slice <= s1_slice;
     for (int lane = 0; lane < LANES; lane++) begin
-      s2_low[lane]  <= s1_fir[lane] * $signed({1'b0, s1_gain[lane][GAIN_SPLIT-1:0]});
-      s2_high[lane] <= s1_fir[lane] * $signed({1'b0, s1_gain[lane][EQ_GAIN_W-1:GAIN_SPLIT]});
+      s2_low[lane]  <= s1_fir[lane] * $signed({1'b0, s1_gain[lane][GAIN_LOW-1:0]});
+      s2_mid[lane]  <= s1_fir[lane] * $signed({1'b0, s1_gain[lane][GAIN_MID-1:GAIN_LOW]});
+      s2_high[lane] <= s1_fir[lane] * $signed({1'b0, s1_gain[lane][EQ_GAIN_W-1:GAIN_MID]});
     end
   end
 
@@ -421,8 +471,8 @@ module tcr_eq
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      rounded[lane] = (SCALED_W'(s2_high[lane]) <<< GAIN_SPLIT) + SCALED_W'(s2_low[lane])
-          + ROUND_HALF;
+      rounded[lane] = (SCALED_W'(s2_high[lane]) <<< GAIN_MID) + (SCALED_W'(s2_mid[lane]) <<< GAIN_LOW)
+          + SCALED_W'(s2_low[lane]) + ROUND_HALF;
       level[lane] = LEVEL_W'(rounded[lane] >>> ROUND_SHIFT) + LEVEL_W'(s2_dc);
       if (level[lane] > Z_MAX) begin
         z_next[lane] = EQ_W'(Z_MAX);

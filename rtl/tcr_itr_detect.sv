@@ -84,7 +84,8 @@ module tcr_itr_detect
   dft_t cosine;
   dft_t sine;
   logic [SPREAD_W-1:0] spread;  // sum of |y(k) - y(k-2)|
-  logic [SPREAD_W-1:0] residue[2];  // sums of |y(k) + y(k-2) - y(k-1) - y(k-3)| of each half word
+  logic [SAMPLE_W+2:0] bend_flip[LANES];  // y(k) + y(k-2) - y(k-1) - y(k-3), ones' complement if negative
+  logic [LANES-1:0] bend_sign;
 
   always_comb begin
     for (int i = 0; i < 3; i++) begin
@@ -95,19 +96,17 @@ module tcr_itr_detect
     end
   end
 
-  // Each bend magnitude is summed as its ones' complement plus its sign bit, so
-  // the eight negations share the carry chain of the sum. The two halves of the
-  // residue are added by the 2T test.
+  // Each bend magnitude is kept as its ones' complement and its sign bit, and
+  // the 2T test sums them, so the eight negations share the carry chain of
+  // that sum.
   always_comb begin
     logic signed [  SAMPLE_W:0] difference;
     logic        [  SAMPLE_W:0] magnitude;
     logic signed [SAMPLE_W+2:0] bend;
     logic                       bend_negative;
-    logic                       half;
-    cosine  = '0;
-    sine    = '0;
-    spread  = '0;
-    residue = '{default: '0};
+    cosine = '0;
+    sine   = '0;
+    spread = '0;
     for (int i = 0; i < LANES; i++) begin
       case (i % 4)
         0: cosine = cosine + dft_t'(y[i+3]);
@@ -121,9 +120,8 @@ module tcr_itr_detect
       bend = (SAMPLE_W + 3)'(y[i+3]) + (SAMPLE_W + 3)'(y[i+1]) - (SAMPLE_W + 3)'(y[i+2])
           - (SAMPLE_W + 3)'(y[i]);
       bend_negative = bend[SAMPLE_W+2];
-      half = i >= LANES / 2;
-      residue[half] = residue[half] + SPREAD_W'(bend ^ {(SAMPLE_W + 3) {bend_negative}})
-          + SPREAD_W'(bend_negative);
+      bend_flip[i] = bend ^ {(SAMPLE_W + 3) {bend_negative}};
+      bend_sign[i] = bend_negative;
     end
   end
 
@@ -145,7 +143,8 @@ module tcr_itr_detect
   dft_t                  s1_cosine;
   dft_t                  s1_sine;
   logic [  SPREAD_W-1:0] s1_spread;
-  logic [  SPREAD_W-1:0] s1_residue      [2];
+  logic [  SAMPLE_W+2:0] s1_bend_flip    [LANES];
+  logic [     LANES-1:0] s1_bend_sign;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -155,7 +154,8 @@ module tcr_itr_detect
       s1_cosine       <= '0;
       s1_sine         <= '0;
       s1_spread       <= '0;
-      s1_residue      <= '{default: '0};
+      s1_bend_flip    <= '{default: '0};
+      s1_bend_sign    <= '0;
     end else begin
       s1_valid        <= word_valid;
       s1_sector_start <= word_valid && word_sector_start;
@@ -163,7 +163,8 @@ module tcr_itr_detect
       s1_cosine       <= cosine;
       s1_sine         <= sine;
       s1_spread       <= spread;
-      s1_residue      <= residue;
+      s1_bend_flip    <= bend_flip;
+      s1_bend_sign    <= bend_sign;
     end
   end
 
@@ -172,25 +173,33 @@ module tcr_itr_detect
   // and its residue at most half of it. Spread and residue ignore DC, and every
   // test is a ratio, so the gain does not matter. Random data passes four words
   // in a row about once in 50,000 positions.
-  logic [AMP_W-1:0] amplitude;
-  logic             like;
-  logic             armed_q;
-  logic [RUN_W-1:0] run_q;
-  logic [RUN_W-1:0] run_next;
-  dft_t             cosine_q       [RUN_WORDS-1];
-  dft_t             sine_q         [RUN_WORDS-1];
-  sum_t             cosine_sum;
-  sum_t             sine_sum;
-  sum_t             cosine_negated;
-  sum_t             sine_negated;
-  logic             found;
+  logic [   AMP_W-1:0] amplitude;
+  logic                like;
+  logic                armed_q;
+  logic [   RUN_W-1:0] run_q;
+  logic [   RUN_W-1:0] run_next;
+  dft_t                cosine_q                                             [RUN_WORDS-1];
+  dft_t                sine_q                                               [RUN_WORDS-1];
+  sum_t                cosine_sum;
+  sum_t                sine_sum;
+  sum_t                cosine_negated;
+  sum_t                sine_negated;
+  logic                found;
+
+  logic [SPREAD_W-1:0] residue;  // sum of |y(k) + y(k-2) - y(k-1) - y(k-3)|
+
+  always_comb begin
+    residue = '0;
+    for (int i = 0; i < LANES; i++) begin
+      residue = residue + SPREAD_W'(s1_bend_flip[i]) + SPREAD_W'(s1_bend_sign[i]);
+    end
+  end
 
   assign amplitude = AMP_W'(s1_cosine[DFT_W-1] ? -s1_cosine : s1_cosine)
       + AMP_W'(s1_sine[DFT_W-1] ? -s1_sine : s1_sine);
   assign like = amplitude >= AMP_W'(MIN_AMPLITUDE)
       && (SPREAD_W + 3)'(5) * (SPREAD_W + 3)'(amplitude) >= (SPREAD_W + 3)'(2) * (SPREAD_W + 3)'(s1_spread)
-      && (SPREAD_W + 2)'(2) * ((SPREAD_W + 2)'(s1_residue[0]) + (SPREAD_W + 2)'(s1_residue[1]))
-      <= (SPREAD_W + 2)'(s1_spread);
+      && (SPREAD_W + 2)'(2) * (SPREAD_W + 2)'(residue) <= (SPREAD_W + 2)'(s1_spread);
 
   always_comb begin
     if (!like) begin
@@ -290,19 +299,93 @@ module tcr_itr_detect
 
   // ARCTANGENT
   // The octant index is the number of thresholds with 1024 a >= T b, a and b the
-  // smaller and larger magnitude. Every fourth threshold is tested first, then
-  // the three below the first one that failed. The first tests are made for both
-  // orders of |X| and |Y| while the two are compared.
-  localparam int unsigned COARSE = OCTANT_STEPS / 4;
-  localparam int unsigned COARSE_W = $clog2(COARSE + 1);
+  // smaller and larger magnitude. All 32 tests are made for both orders of |X|
+  // and |Y| and registered apart, and the count stage picks one set. Picking
+  // before the register would let synthesis share one set of tests behind a
+  // mux of the magnitudes, which is too slow.
+  localparam int unsigned LOW_W = FRAC_W / 2;  // fraction bits of each partial jump
+  localparam int unsigned PARTIAL_W = OMEGA_W + LOW_W;
 
+  // The difference is formed whole so that the product and the test share one carry chain.
   function automatic logic passes(input logic [MAG_W-1:0] minor, input logic [MAG_W-1:0] major,
                                   input logic [TAN_W-1:0] limit);
-    return (PRODUCT_W'(minor) << TAN_SHIFT) >= PRODUCT_W'(major) * PRODUCT_W'(limit);
+    logic signed [PRODUCT_W+1:0] difference;
+    difference = ((PRODUCT_W + 2)'(minor) << TAN_SHIFT) - (PRODUCT_W + 2)'(major) * (PRODUCT_W + 2)'(limit);
+    return !difference[PRODUCT_W+1];
   endfunction
 
-  // The tests pass for a run of the lowest thresholds, because these rise, so
-  // the count is the place of the last test that passes.
+  // Each group of eight tests reads its own copy of the magnitudes, kept apart
+  // in synthesis, because one pair of registers would drive all 64.
+  localparam int unsigned SIZE_COPIES = 4;
+  localparam int unsigned TESTS_PER_COPY = OCTANT_STEPS / SIZE_COPIES;
+
+  (* keep *)logic [MAG_W-1:0] x_size_copy[SIZE_COPIES];
+  (* keep *)logic [MAG_W-1:0] y_size_copy[SIZE_COPIES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      x_size_copy <= '{default: '0};
+      y_size_copy <= '{default: '0};
+    end else if (found) begin
+      for (int c = 0; c < SIZE_COPIES; c++) begin
+        x_size_copy[c] <= MAG_W'(cosine_sum[SUM_W-1] ? cosine_negated : cosine_sum);
+        y_size_copy[c] <= MAG_W'(sine_negated[SUM_W-1] ? sine_sum : sine_negated);
+      end
+    end
+  end
+
+  logic [OCTANT_STEPS-1:0] x_minor_passed;
+  logic [OCTANT_STEPS-1:0] y_minor_passed;
+
+  always_comb begin
+    for (int i = 0; i < OCTANT_STEPS; i++) begin
+      x_minor_passed[i] =
+          passes(x_size_copy[i/TESTS_PER_COPY], y_size_copy[i/TESTS_PER_COPY], TAN_LIMIT[i]);
+      y_minor_passed[i] =
+          passes(y_size_copy[i/TESTS_PER_COPY], x_size_copy[i/TESTS_PER_COPY], TAN_LIMIT[i]);
+    end
+  end
+
+  logic                    s3_valid;
+  logic [OCTANT_STEPS-1:0] s3_x_minor;
+  logic [OCTANT_STEPS-1:0] s3_y_minor;
+  logic                    s3_x_larger;
+  logic [OCTANT_STEPS-1:0] s3_passed;
+  logic                    s3_upper;
+  logic                    s3_zero;
+  logic [             1:0] s3_quadrant;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      s3_valid    <= 1'b0;
+      s3_x_minor  <= '0;
+      s3_y_minor  <= '0;
+      s3_x_larger <= 1'b0;
+      s3_upper    <= 1'b0;
+      s3_zero     <= 1'b0;
+      s3_quadrant <= '0;
+    end else begin
+      s3_valid <= detect;
+      if (detect) begin
+        s3_x_minor  <= x_minor_passed;
+        s3_y_minor  <= y_minor_passed;
+        s3_x_larger <= s2_x_size > s2_y_size;
+        s3_upper    <= across > along;
+        s3_zero     <= along == '0;
+        s3_quadrant <= quadrant;
+      end
+    end
+  end
+
+  // OCTANT COUNT
+  // The tests pass for a run of the lowest thresholds, because these rise, so a
+  // count is the place of the last test that passes. Every fourth test gives
+  // the coarse count, and the three tests below the first one that failed
+  // give the rest.
+  localparam int unsigned COARSE = OCTANT_STEPS / 4;
+  localparam int unsigned COARSE_W = $clog2(COARSE + 1);
+  localparam int unsigned FINE = 3;
+
   function automatic logic [COARSE_W-1:0] run_length(input logic [COARSE-1:0] passed);
     logic [  COARSE-1:0] last;
     logic [COARSE_W-1:0] length;
@@ -316,62 +399,23 @@ module tcr_itr_detect
     return length;
   endfunction
 
-  logic [   MAG_W-1:0] minor;
-  logic [   MAG_W-1:0] major;
-  logic [  COARSE-1:0] x_minor_passed;
-  logic [  COARSE-1:0] y_minor_passed;
-  logic [COARSE_W-1:0] coarse;
+  logic [  COARSE-1:0] coarse_passed;
+  logic [COARSE_W-1:0] s3_coarse;
+  logic [    FINE-1:0] fine_passed;
+  logic [   INDEX_W:0] octant_count;
+  logic [ ANGLE_W-1:0] remainder;  // 64 less the octant count
+  logic [ ANGLE_W-1:0] angle;
+  logic [  FRAC_W-1:0] fraction;
 
-  assign minor = (across > along) ? along : across;
-  assign major = (across > along) ? across : along;
+  assign s3_passed = s3_x_larger ? s3_y_minor : s3_x_minor;
 
   always_comb begin
     for (int j = 0; j < COARSE; j++) begin
-      x_minor_passed[j] = passes(s2_x_size, s2_y_size, TAN_LIMIT[4*j+3]);
-      y_minor_passed[j] = passes(s2_y_size, s2_x_size, TAN_LIMIT[4*j+3]);
+      coarse_passed[j] = s3_passed[4*j+3];
     end
-    coarse = (s2_x_size > s2_y_size) ? run_length(y_minor_passed) : run_length(x_minor_passed);
-  end
-
-  logic                s3_valid;
-  logic [COARSE_W-1:0] s3_coarse;
-  logic [   MAG_W-1:0] s3_minor;
-  logic [   MAG_W-1:0] s3_major;
-  logic                s3_upper;
-  logic                s3_zero;
-  logic [         1:0] s3_quadrant;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      s3_valid    <= 1'b0;
-      s3_coarse   <= '0;
-      s3_minor    <= '0;
-      s3_major    <= '0;
-      s3_upper    <= 1'b0;
-      s3_zero     <= 1'b0;
-      s3_quadrant <= '0;
-    end else begin
-      s3_valid <= detect;
-      if (detect) begin
-        s3_coarse   <= coarse;
-        s3_minor    <= minor;
-        s3_major    <= major;
-        s3_upper    <= across > along;
-        s3_zero     <= along == '0;
-        s3_quadrant <= quadrant;
-      end
-    end
-  end
-
-  logic [        2:0] fine_passed;
-  logic [  INDEX_W:0] octant_count;
-  logic [ANGLE_W-1:0] remainder;  // 64 less the octant count
-  logic [ANGLE_W-1:0] angle;
-
-  always_comb begin
-    for (int i = 0; i < 3; i++) begin
-      fine_passed[i] =
-          passes(s3_minor, s3_major, TAN_LIMIT[INDEX_W'(s3_coarse)*INDEX_W'(4)+INDEX_W'(i)]);
+    s3_coarse = run_length(coarse_passed);
+    for (int i = 0; i < FINE; i++) begin
+      fine_passed[i] = s3_passed[INDEX_W'(s3_coarse)*INDEX_W'(4)+INDEX_W'(i)];
     end
     if (s3_coarse != COARSE_W'(COARSE)) begin
       octant_count = {COARSE_W'(s3_coarse), 2'(run_length(COARSE'(fine_passed)))};
@@ -380,27 +424,43 @@ module tcr_itr_detect
     end
   end
 
-  // q in 64ths of a quarter turn; the upper octant counts down from 64
+  // q in 64ths of a quarter turn; the upper octant counts down from 64.
+  // The jump is d = (64 - q) mod 64 in 64ths of a bit.
   assign remainder = ANGLE_W'(ANGLE_STEPS) - ANGLE_W'(octant_count);
   assign angle = s3_zero ? '0 : s3_upper ? remainder : ANGLE_W'(octant_count);
+  assign fraction = s3_zero ? '0 : s3_upper ? FRAC_W'(octant_count) : FRAC_W'(remainder);
 
-  // The jump is d = (64 - q) mod 64 in 64ths of a bit. It is set here, so the
-  // multiply after this stage starts from a register.
-  logic              s4_valid;
-  logic [FRAC_W-1:0] s4_fraction;
-  logic              s4_turned;  // q is not zero
-  logic [       1:0] s4_quadrant;
+  // OMEGA MULTIPLES
+  // The jump is omega times d, taken as two partial products of three bits
+  // each. omega is fixed for the read, so its eight multiples are registers.
+  localparam int unsigned MULTIPLES = 1 << LOW_W;
+
+  logic [PARTIAL_W-1:0] omega_times[MULTIPLES];
+
+  always_ff @(posedge clk) begin
+    for (int j = 0; j < MULTIPLES; j++) begin
+      omega_times[j] <= PARTIAL_W'(omega) * PARTIAL_W'(j);
+    end
+  end
+
+  logic                 s4_valid;
+  logic [PARTIAL_W-1:0] s4_low;
+  logic [PARTIAL_W-1:0] s4_high;
+  logic                 s4_turned;  // q is not zero
+  logic [          1:0] s4_quadrant;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       s4_valid    <= 1'b0;
-      s4_fraction <= '0;
+      s4_low      <= '0;
+      s4_high     <= '0;
       s4_turned   <= 1'b0;
       s4_quadrant <= '0;
     end else begin
       s4_valid <= s3_valid;
       if (s3_valid) begin
-        s4_fraction <= s3_zero ? '0 : s3_upper ? FRAC_W'(octant_count) : FRAC_W'(remainder);
+        s4_low      <= omega_times[fraction[LOW_W-1:0]];
+        s4_high     <= omega_times[fraction[FRAC_W-1:LOW_W]];
         s4_turned   <= angle != '0;
         s4_quadrant <= s3_quadrant;
       end
@@ -416,7 +476,7 @@ module tcr_itr_detect
     end else begin
       jump_valid <= s4_valid;
       if (s4_valid) begin
-        jump <= OMEGA_W'(((OMEGA_W + FRAC_W)'(omega) * (OMEGA_W + FRAC_W)'(s4_fraction)) >> FRAC_W);
+        jump <= OMEGA_W'((((OMEGA_W + FRAC_W)'(s4_high) << LOW_W) + (OMEGA_W + FRAC_W)'(s4_low)) >> FRAC_W);
         pattern <= s4_quadrant + 2'(s4_turned);
       end
     end
