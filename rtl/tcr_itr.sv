@@ -325,7 +325,7 @@ module tcr_itr
       .rst_n       (rst_n),
       .load        (nco_load),
       .omega       (snap.data[F_OMEGA+:OMEGA_W]),
-      .freeze      (cfg.freeze_timing || !loop_on_q || !busy || last_cycle),
+      .freeze      (cfg.freeze_timing || !loop_on_q || !busy || last_cycle || state_q == ITR_SNAP),
       .kp_track    (kp_track_q),
       .ki_track    (ki_track_q),
       .acq_valid   (acq_valid),
