@@ -141,11 +141,13 @@ Decode schedule
 
 Symbols reach the decoder as the modulation decoder releases each EDC block,
 so the syndromes are ready about 60 cycles after the last bit. The correction
-engine will take the syndromes and erasure lists, correct the slot in place
-and leave the CRC pass to run over corrected data. Every step has a fixed
-worst-case time and the first beat waits for L = 1,344 cycles after c(k_last),
-so the latency does not depend on the error pattern. In this release the
-decoder flags any sector with a nonzero syndrome.
+engine then takes the syndromes and erasure lists of the four interleaves in
+turn. One key-equation solver builds the erasure locator and runs
+Berlekamp-Massey in two-cycle steps, and one eight-way Chien and Forney
+engine corrects the slot in place by read-modify-write. The CRC pass then runs
+over the corrected data. The engine ends within a fixed 920 cycles of the
+handoff and the first beat waits for L = 1,344 cycles after c(k_last), so the
+latency does not depend on the error pattern.
 
 RAMs
 ----
