@@ -1092,7 +1092,7 @@
       int seq;
       bring_up();
       // Steps large enough that a single word's update shows in the registers
-      image[FLD_GAIN_SHIFT+:FLD_ADAPT_SHIFT_W] = 4'd5;
+      image[FLD_GAIN_SHIFT+:FLD_ADAPT_SHIFT_W] = 4'd6;
       image[FLD_DC_SHIFT+:FLD_ADAPT_SHIFT_W] = 4'd9;
       set_zone(0, image);
       mark_start();
