@@ -1,0 +1,19 @@
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DFV_SLOTS tcr_pkg.sv tcr_rsdec_ctrl.sv tcr_rsdec_fill.sv tcr_rsdec_out.sv tcr_rsdec_slot_fv.sv --top tcr_rsdec_slot_fv
+prep -top tcr_rsdec_slot_fv
+flatten
+cutpoint w:u_ctrl.wait_count
+
+[files]
+../rtl/tcr_pkg.sv
+../rtl/tcr_rsdec_ctrl.sv
+../rtl/tcr_rsdec_fill.sv
+../rtl/tcr_rsdec_out.sv
+tcr_rsdec_slot_fv.sv
