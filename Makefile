@@ -10,7 +10,9 @@ RTL_F := rtl/tcr.f
 SIM_F := rtl/tcr_sim.f
 MODEL_C := $(filter-out %_selftest.c %_check.c,$(wildcard dv/model/*.c))
 
-.PHONY: all lint test elab synth mutants model-test unit-test top-test ber sync-target rs-vectors zone-cases interp-table clean
+FORMAL_JOBS ?= 3
+
+.PHONY: all lint test elab synth mutants formal model-test unit-test top-test ber sync-target rs-vectors zone-cases interp-table clean
 
 all: lint test elab
 
@@ -63,6 +65,31 @@ top-test:
 # MUTANTS
 mutants:
 	BUILD=$(BUILD) $(PYTHON) scripts/mutants.py run --table dv/mutants.tsv
+
+# FORMAL
+# Every proof in formal/ runs in its own folder, FORMAL_JOBS at a time, with
+# M18 of the mutant table proved equivalent alongside. A short TMPDIR keeps
+# ABC from hanging when TERM is unset.
+FORMAL_DIR = $(abspath $(BUILD))/formal
+FORMAL_RUNS = $(basename $(notdir $(wildcard formal/*.sby))) mutant-M18
+
+formal:
+	mkdir -p $(FORMAL_DIR)
+	printf '%s\n' $(FORMAL_RUNS) | TMPDIR=/tmp xargs -P $(FORMAL_JOBS) -I{} \
+	  $(MAKE) -s --no-print-directory formal-run NAME={}
+	@echo "$(words $(FORMAL_RUNS)) passed, 0 failed"
+
+formal-run:
+	@start=$$(date +%s); \
+	case $(NAME) in \
+	  mutant-*) cmd="$(PYTHON) formal/tcr_mutant_equiv.py --build $(FORMAL_DIR)/mutants $(NAME:mutant-%=%)" ;; \
+	  *) cmd="sby -f -d $(FORMAL_DIR)/$(NAME) $(NAME).sby" ;; \
+	esac; \
+	if (cd $(if $(filter mutant-%,$(NAME)),.,formal) && $$cmd) >$(FORMAL_DIR)/$(NAME).log 2>&1; then \
+	  echo "PASS $(NAME) ($$(($$(date +%s) - start)) s)"; \
+	else \
+	  echo "FAIL $(NAME) ($$(($$(date +%s) - start)) s), see $(FORMAL_DIR)/$(NAME).log"; exit 1; \
+	fi
 
 # GENERATED FILES
 rs-vectors:
