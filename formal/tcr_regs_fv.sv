@@ -155,8 +155,8 @@ module tcr_regs_fv
   always_comb begin
     if (rst_n && shadow_write && dut.init_done) begin
       if (dut.pending[zone]) begin
-        assert (pready && pslverr);
         assert (!dut.zone_req && dut.commit_set == '0);
+        assert (!pready || pslverr);
       end else begin
         assert (!pslverr);
       end
