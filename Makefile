@@ -12,7 +12,7 @@ MODEL_C := $(filter-out %_selftest.c %_check.c,$(wildcard dv/model/*.c))
 
 FORMAL_JOBS ?= 3
 
-.PHONY: all lint test elab synth mutants formal model-test unit-test top-test ber sync-target rs-vectors zone-cases interp-table clean
+.PHONY: all lint test elab synth mutants formal formal-run model-test unit-test top-test ber sync-target rs-vectors zone-cases interp-table clean
 
 all: lint test elab
 

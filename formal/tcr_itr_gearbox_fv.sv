@@ -63,41 +63,51 @@ module tcr_itr_gearbox_fv
   end
 
   // READ ENVIRONMENT
-  // A read start comes while no group stream runs, groups come only inside a
-  // read, every cycle from the first to the final one, and the final group
-  // closes the read. The last words of a read may still be in the pipeline
-  // at the next read start. The first group of a read holds three or four
-  // bits, every later one seven or eight.
-  logic open_q;
-  logic started_q;
+  // A read start arms the next group stream. Groups then come every cycle
+  // from the first to the final one. A read start comes after the final
+  // group has left the NCO, possibly with it in the group stage, and the
+  // first group of the new read comes no earlier than QUIET cycles after it.
+  // The first group of a read holds three or four bits, every later one seven
+  // or eight.
+  localparam int unsigned QUIET = PLAN_DELAY + 2;
+
+  logic                       armed_q;
+  logic                       streaming_q;
+  logic [$clog2(QUIET+1)-1:0] since_clear_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      open_q    <= 1'b0;
-      started_q <= 1'b0;
+      armed_q       <= 1'b0;
+      streaming_q   <= 1'b0;
+      since_clear_q <= '0;
     end else begin
       if (clear) begin
-        open_q    <= 1'b1;
-        started_q <= 1'b0;
-      end else if (next_valid) begin
-        started_q <= 1'b1;
-        if (next_final) begin
-          open_q <= 1'b0;
+        armed_q       <= 1'b1;
+        since_clear_q <= '0;
+      end else begin
+        if (next_valid) begin
+          armed_q <= 1'b0;
         end
+        if (since_clear_q != QUIET) begin
+          since_clear_q <= since_clear_q + 1'b1;
+        end
+      end
+      if (next_valid) begin
+        streaming_q <= !next_final;
       end
     end
   end
 
   always_comb begin
-    if (clear) begin
-      assume (!(open_q && started_q) && !next_valid);
-    end
-    if (open_q && started_q) begin
+    if (streaming_q) begin
       assume (next_valid);
     end
+    if (clear) begin
+      assume (!streaming_q && !next_valid);
+    end
     if (next_valid) begin
-      assume (open_q && !clear);
-      if (started_q) begin
+      assume (streaming_q || (armed_q && !clear && since_clear_q == QUIET));
+      if (streaming_q) begin
         assume (next_count == COUNT_W'(LANES - 1) || next_count == COUNT_W'(LANES));
       end else begin
         assume (next_count == COUNT_W'(LANES / 2 - 1) || next_count == COUNT_W'(LANES / 2));
@@ -124,7 +134,7 @@ module tcr_itr_gearbox_fv
     if (!rst_n) begin
       group_first_q <= 1'b0;
     end else begin
-      group_first_q <= next_valid & ~started_q;
+      group_first_q <= next_valid & ~streaming_q;
     end
   end
 

@@ -2,8 +2,8 @@
 module tcr_rsdec_progress_fv
   import tcr_pkg::*;
 #(
-    parameter int unsigned DONE_MAX = 48,  // last_ref to sector_done, at most
-    parameter int unsigned MARGIN   = 146  // decode end to first beat, at least
+    parameter int unsigned DONE_MAX = 162,  // last_ref to sector_done, at most
+    parameter int unsigned MARGIN   = 32    // decode end to first beat, at least
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -181,9 +181,9 @@ module tcr_rsdec_progress_fv
   end
 
   // SECTOR STREAM
-  // At most two sectors in the stream, sector_done at most DONE_MAX cycles
-  // after its last_ref and only with the engine idle, aborts only before
-  // last_ref, and a tlast acceptance only for a sector already shown.
+  // At most two sectors in the stream, sector_done with its last_ref or at
+  // most DONE_MAX cycles after it and only with the engine idle, aborts only
+  // before last_ref, and a tlast acceptance only for a sector already shown.
   logic cur_lr_age_ok;
 
   assign cur_lr_age_ok = lr_age_q[u_ctrl.cur_slot] <= age_t'(DONE_MAX);
@@ -196,7 +196,8 @@ module tcr_rsdec_progress_fv
       assume (u_ctrl.cur_valid && !(sector_done && sector_abort));
     end
     if (sector_done) begin
-      assume (!decoding_q && (!u_ctrl.cur_kept || (u_ctrl.cur_lr && cur_lr_age_ok)));
+      assume (!decoding_q && !st_done && (!u_ctrl.cur_kept || (u_ctrl.cur_lr && cur_lr_age_ok)
+                              || (!u_ctrl.cur_lr && last_ref)));
     end
     if (u_ctrl.cur_kept && u_ctrl.cur_lr && lr_age_q[u_ctrl.cur_slot] == age_t'(DONE_MAX)) begin
       assume (sector_done);

@@ -41,7 +41,8 @@ module tcr_rsdec_slot_fv
   // SECTOR STREAM
   // A mark opens a sector in the stream, at most one more can wait behind it,
   // and a new mark comes only after the open sector's last_ref. A sector
-  // sends last_ref once, then ends with sector_done, or aborts before it.
+  // sends last_ref once, then ends with sector_done, possibly in the same
+  // cycle, or aborts before it.
   // Neither end comes with a symbol.
   logic open_q;
   logic lr_sent_q;
@@ -89,10 +90,10 @@ module tcr_rsdec_slot_fv
       assume (!sector_abort && !sector_done);
     end
     if (last_ref) begin
-      assume (!lr_sent_q);
+      assume (!lr_sent_q && open_q);
     end
     if (sector_done) begin
-      assume (lr_sent_q && !st_done && !handoff_q && !decoding_q && !sector_abort);
+      assume ((lr_sent_q || last_ref) && !st_done && !handoff_q && !decoding_q && !sector_abort);
     end
     if (sector_abort) begin
       assume (!lr_sent_q);
