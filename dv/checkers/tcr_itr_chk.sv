@@ -301,6 +301,153 @@ module tcr_itr_chk
       last_group, B2B_REQ_DELAY
   ) && gate_now);
 
+  // FORMAL PROPERTIES
+  // Copies of the gearbox proof. A model queue takes the lane outputs of each
+  // group when the gearbox packs it, and every output word must be the next
+  // eight samples of the read. Dotted names are looked up in the bound
+  // tcr_itr.
+  localparam int unsigned FV_GROUPS = 8;  // groups between the group stage and the pack
+  localparam int unsigned FV_QUEUE = 2 * LANES;
+  localparam int unsigned FV_QUIET = 6;  // read start to its first group, at least
+
+  typedef struct packed {
+    logic [COUNT_W-1:0] count;
+    logic               first;
+    logic               final_group;
+  } fv_group_t;
+
+  fv_group_t                  fv_group_q                                       [FV_GROUPS];
+  logic        [         2:0] fv_group_wr_q;
+  logic        [         2:0] fv_group_rd_q;
+  logic                       fv_fresh_q;  // no group yet since the read start
+  logic        [SAMPLE_W-1:0] fv_queue_q                                       [ FV_QUEUE];
+  logic        [         4:0] fv_fill_q;
+  logic                       fv_emit_q;
+  logic        [SAMPLE_W-1:0] fv_word_q                                        [    LANES];
+  logic                       fv_final_q;
+  logic                       fv_words_q;
+  logic                       fv_ended_q;
+  logic                       fv_armed_q;
+  int unsigned                fv_since_clear_q;
+
+  always_ff @(posedge clk) begin
+    automatic fv_group_t                group;
+    automatic logic      [SAMPLE_W-1:0] queue [FV_QUEUE];
+    automatic int                       fill;
+    if (!rst_n) begin
+      fv_group_wr_q    <= '0;
+      fv_group_rd_q    <= '0;
+      fv_fresh_q       <= 1'b0;
+      fv_armed_q       <= 1'b0;
+      fv_since_clear_q <= 0;
+      fv_fill_q        <= '0;
+      fv_emit_q        <= 1'b0;
+      fv_final_q       <= 1'b0;
+      fv_words_q       <= 1'b0;
+      fv_ended_q       <= 1'b0;
+    end else begin
+      if (u_gearbox.clear) begin
+        fv_fresh_q <= 1'b1;
+      end else if (u_gearbox.group_valid) begin
+        fv_fresh_q <= 1'b0;
+      end
+      if (u_gearbox.clear) begin
+        fv_armed_q       <= 1'b1;
+        fv_since_clear_q <= 0;
+      end else begin
+        if (u_gearbox.next_valid) begin
+          fv_armed_q <= 1'b0;
+        end
+        if (fv_since_clear_q < FV_QUIET) begin
+          fv_since_clear_q <= fv_since_clear_q + 1;
+        end
+      end
+      if (u_gearbox.group_valid) begin
+        fv_group_q[fv_group_wr_q] <= '{
+            count: u_gearbox.group_count,
+            first: fv_fresh_q,
+            final_group: u_gearbox.group_final
+        };
+        fv_group_wr_q <= fv_group_wr_q + 3'd1;
+      end
+
+      fv_emit_q  <= 1'b0;
+      fv_final_q <= 1'b0;
+      if (u_gearbox.out_valid) begin
+        fv_words_q <= 1'b1;
+        if (u_gearbox.out_read_end) begin
+          fv_ended_q <= 1'b1;
+        end
+      end
+      if (u_gearbox.pack.group) begin
+        group = fv_group_q[fv_group_rd_q];
+        fv_group_rd_q <= fv_group_rd_q + 3'd1;
+        queue = fv_queue_q;
+        fill  = group.first ? 0 : int'(fv_fill_q);
+        if (group.first) begin
+          fv_words_q <= 1'b0;
+          fv_ended_q <= 1'b0;
+        end
+        for (int i = 0; i < LANES; i++) begin
+          if (i < int'(group.count)) begin
+            queue[fill+i] = u_gearbox.sample[i];
+          end
+        end
+        fill += int'(group.count);
+        if (fill >= LANES) begin
+          fv_emit_q <= 1'b1;
+          for (int i = 0; i < LANES; i++) begin
+            fv_word_q[i] <= queue[i];
+          end
+          for (int i = 0; i < FV_QUEUE - LANES; i++) begin
+            queue[i] = queue[i+LANES];
+          end
+          fill -= LANES;
+        end
+        fv_queue_q <= queue;
+        fv_fill_q  <= 5'(fill);
+        fv_final_q <= group.final_group;
+      end
+    end
+  end
+
+  a_fv_gearbox_words :
+  assert property (@(posedge clk) disable iff (!rst_n) u_gearbox.out_valid == fv_emit_q)
+  else $error("gearbox word count differs from the samples packed");
+
+  for (genvar i = 0; i < LANES; i++) begin : g_fv_lane
+    a_fv_gearbox_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fv_emit_q |-> u_gearbox.out_sample[i] == fv_word_q[i])
+    else $error("gearbox lane %0d out of order, lost or repeated", i);
+  end
+
+  a_fv_gearbox_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n) fv_ended_q |-> !u_gearbox.out_valid)
+  else $error("gearbox word after the read end");
+
+  a_fv_gearbox_flush :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fv_final_q |-> !(fv_words_q || u_gearbox.out_valid) || fv_ended_q
+      || (u_gearbox.out_valid && u_gearbox.out_read_end))
+  else $error("read end not on the last word of the read");
+
+  // inputs the proof assumes
+  a_fv_gearbox_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_gearbox.group_valid |->
+      u_gearbox.group_count inside {FIRST_COUNT - 1'b1, FIRST_COUNT, FULL_COUNT - 1'b1, FULL_COUNT})
+  else $error("gearbox group of %0d bits", u_gearbox.group_count);
+
+  a_fv_gearbox_start :
+  assert property (@(posedge clk) disable iff (!rst_n) u_gearbox.clear |-> !u_gearbox.next_valid)
+  else $error("read start with a group in the NCO");
+
+  a_fv_gearbox_first_group :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_gearbox.next_valid && fv_armed_q |-> fv_since_clear_q >= FV_QUIET)
+  else $error("first group %0d cycles after the read start", fv_since_clear_q);
+
 endmodule
 
 bind tcr_itr tcr_itr_chk u_itr_chk (

@@ -272,6 +272,111 @@ module tcr_moddec_chk
       sector_done |-> acc_count_q == '0 && cw_idx_q == '0)
   else $error("field did not end on a block boundary");
 
+  // FORMAL PROPERTIES
+  // Copies of the erasure list proof, for each interleave's list, with the
+  // offer rules that the proof assumes. Dotted names are looked up in the
+  // bound tcr_moddec.
+  localparam int unsigned FV_SLOT_W = $clog2(ERASE_MAX);
+
+  for (genvar i = 0; i < INTERLEAVES; i++) begin : g_fv_list
+    logic                   fv_full;
+    logic [  FV_SLOT_W-1:0] fv_worst;
+    logic [      REL_W-1:0] fv_worst_score;
+    logic [   RS_POS_W-1:0] fv_worst_pos;
+    logic                   fv_worst_holds;
+    logic                   fv_distinct;
+    logic                   fv_offered_q;
+    logic [   RS_POS_W-1:0] fv_last_pos_q;
+    logic [ERASE_CNT_W-1:0] fv_cap_q;
+    logic                   fv_changed_q;
+
+    assign fv_full        = tcr_moddec.g_list[i].u_list.count_q >= tcr_moddec.g_list[i].u_list.cap;
+    assign fv_worst       = tcr_moddec.g_list[i].u_list.worst_slot_q;
+    assign fv_worst_score = tcr_moddec.g_list[i].u_list.entry_score_q[fv_worst];
+    assign fv_worst_pos   = tcr_moddec.g_list[i].u_list.entry_pos_q[fv_worst];
+
+    always_comb begin
+      fv_worst_holds = tcr_moddec.g_list[i].u_list.entry_valid_q[fv_worst];
+      fv_distinct    = 1'b1;
+      for (int k = 0; k < ERASE_MAX; k++) begin
+        if (tcr_moddec.g_list[i].u_list.entry_valid_q[k]) begin
+          if (tcr_moddec.g_list[i].u_list.entry_score_q[k] > fv_worst_score
+              || (tcr_moddec.g_list[i].u_list.entry_score_q[k] == fv_worst_score
+                  && tcr_moddec.g_list[i].u_list.entry_pos_q[k] > fv_worst_pos)) begin
+            fv_worst_holds = 1'b0;
+          end
+          for (int j = 0; j < k; j++) begin
+            if (tcr_moddec.g_list[i].u_list.entry_pos_q[j] == tcr_moddec.g_list[i].u_list.entry_pos_q[k]) begin
+              fv_distinct = 1'b0;
+            end
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      fv_cap_q <= tcr_moddec.g_list[i].u_list.cap;
+      if (!rst_n) begin
+        fv_offered_q <= 1'b0;
+        fv_changed_q <= 1'b1;
+      end else begin
+        if (tcr_moddec.g_list[i].u_list.clear) begin
+          fv_offered_q <= 1'b0;
+          fv_changed_q <= 1'b0;
+        end else begin
+          if (tcr_moddec.g_list[i].u_list.cap != fv_cap_q) begin
+            fv_changed_q <= 1'b1;
+          end
+          if (tcr_moddec.g_list[i].u_list.offer) begin
+            fv_offered_q  <= 1'b1;
+            fv_last_pos_q <= tcr_moddec.g_list[i].u_list.offer_pos;
+          end
+        end
+      end
+    end
+
+    a_fv_list_cap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fv_changed_q || tcr_moddec.g_list[i].u_list.count_q <= fv_cap_q)
+    else $error("interleave %0d list above its cap", i);
+
+    a_fv_list_entries :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tcr_moddec.g_list[i].u_list.entry_valid_q == ERASE_MAX'((64'(1) << tcr_moddec.g_list[i].u_list.count_q) - 1)
+        && fv_distinct)
+    else $error("interleave %0d entries do not match the count", i);
+
+    a_fv_list_append :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tcr_moddec.g_list[i].u_list.offer && !tcr_moddec.g_list[i].u_list.clear && !fv_full |->
+        tcr_moddec.g_list[i].u_list.append && tcr_moddec.g_list[i].u_list.target == FV_SLOT_W'(tcr_moddec.g_list[i].u_list.count_q))
+    else $error("interleave %0d candidate not appended", i);
+
+    a_fv_list_replace :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tcr_moddec.g_list[i].u_list.offer && !tcr_moddec.g_list[i].u_list.clear && fv_full
+        && tcr_moddec.g_list[i].u_list.count_q != '0 |->
+        fv_worst_holds && tcr_moddec.g_list[i].u_list.target == fv_worst
+        && tcr_moddec.g_list[i].u_list.replace == (tcr_moddec.g_list[i].u_list.offer_score < fv_worst_score))
+    else $error("interleave %0d replacement against the rule", i);
+
+    // offer rules the proof assumes
+    a_fv_list_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tcr_moddec.g_list[i].u_list.offer && fv_offered_q |-> tcr_moddec.g_list[i].u_list.offer_pos > fv_last_pos_q)
+    else $error("interleave %0d offers out of symbol order", i);
+
+    a_fv_list_gap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tcr_moddec.g_list[i].u_list.offer || tcr_moddec.g_list[i].u_list.clear |=> !tcr_moddec.g_list[i].u_list.offer [* 3])
+    else $error("interleave %0d offers closer than four cycles", i);
+
+    a_fv_list_cap_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        tcr_moddec.g_list[i].u_list.offer |-> !fv_changed_q && tcr_moddec.g_list[i].u_list.cap == fv_cap_q)
+    else $error("interleave %0d cap changed inside a sector", i);
+  end
+
 endmodule
 
 bind tcr_moddec tcr_moddec_chk u_moddec_chk (

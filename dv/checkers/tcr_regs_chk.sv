@@ -137,6 +137,67 @@ module tcr_regs_chk
     else $error("pending bit %0d cleared without a copy", zone);
   end
 
+  // FORMAL PROPERTIES
+  // Copies of the register proofs. A zone window access needs at most
+  // FV_WAIT_MAX cycles after its first access cycle while snapshot requests
+  // come FV_SNAP_GAP or more cycles apart. Read starts may come closer than
+  // that, so the access time is checked only where no two requests were
+  // closer within the last FV_SNAP_GAP + FV_WAIT_MAX cycles. Dotted names are
+  // looked up in the bound tcr_regs.
+  localparam int unsigned FV_WAIT_MAX = 112;
+  localparam int unsigned FV_SNAP_GAP = 128;
+  localparam int unsigned FV_QUIET = FV_SNAP_GAP + FV_WAIT_MAX;
+
+  logic                     fv_access;
+  logic                     fv_shadow_write;
+  logic        [ZONE_W-1:0] fv_zone;
+  int unsigned              fv_waited_q;
+  int unsigned              fv_since_snap_q;
+  int unsigned              fv_quiet_q;
+
+  assign fv_access       = psel && penable;
+  assign fv_zone         = paddr[10:7];
+  assign fv_shadow_write = fv_access && pwrite && paddr[13:11] == 3'b010 && paddr[1:0] == 2'b00;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !fv_access || pready) begin
+      fv_waited_q <= 0;
+    end else begin
+      fv_waited_q <= fv_waited_q + 1;
+    end
+    if (!rst_n) begin
+      fv_since_snap_q <= FV_SNAP_GAP;
+      fv_quiet_q      <= FV_QUIET;
+    end else begin
+      if (snap_req) begin
+        fv_since_snap_q <= 0;
+      end else if (fv_since_snap_q < FV_SNAP_GAP) begin
+        fv_since_snap_q <= fv_since_snap_q + 1;
+      end
+      if (snap_req && fv_since_snap_q < FV_SNAP_GAP) begin
+        fv_quiet_q <= 0;
+      end else if (fv_quiet_q < FV_QUIET) begin
+        fv_quiet_q <= fv_quiet_q + 1;
+      end
+    end
+  end
+
+  a_fv_pending_write_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fv_shadow_write && init_done && pending[fv_zone] |->
+      (!pready || pslverr) && !u_apb.zone_req && u_apb.commit_set == '0)
+  else $error("shadow write to pending zone %0d not refused", fv_zone);
+
+  a_fv_shadow_write_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fv_shadow_write && init_done && !pending[fv_zone] |-> !pslverr)
+  else $error("shadow write to zone %0d refused without a pending commit", fv_zone);
+
+  a_fv_access_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fv_access && fv_waited_q >= FV_WAIT_MAX && fv_quiet_q == FV_QUIET |-> pready)
+  else $error("APB access waiting %0d cycles", fv_waited_q);
+
 endmodule
 
 bind tcr_regs tcr_regs_chk u_regs_chk (

@@ -289,6 +289,86 @@ module tcr_rsdec_chk
     else $error("two requests on slot %0d in one cycle", s);
   end
 
+  // FORMAL PROPERTIES
+  // Copies of the slot, stream and decode schedule proofs, with the sector
+  // stream rules that those proofs assume. The AXI4-Stream hold is
+  // a_payload_held above. Dotted names are looked up in the bound tcr_rsdec.
+  localparam longint FV_DONE_MAX = 162;  // last_ref to sector_done
+  localparam longint FV_MARGIN = 32;  // decode end to first beat
+
+  logic [SLOTS-1:0] fv_tlast_on;
+  logic [SLOTS-1:0] fv_abort_on;
+  logic [SLOTS-1:0] fv_fill_owner;
+  logic [SLOTS-1:0] fv_out_owner;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      fv_tlast_on[s] = accept && m_axis_tlast && head == SLOT_IDX_W'(s);
+      fv_abort_on[s] = u_ctrl.abort_take && u_ctrl.cur_slot == SLOT_IDX_W'(s);
+      fv_fill_owner[s] = (u_ctrl.cur_kept && u_ctrl.cur_slot == SLOT_IDX_W'(s))
+          || (decoding && dec_slot == SLOT_IDX_W'(s));
+      fv_out_owner[s] = busy[s] && (decoded[s] || read_done[s]
+          || (out_rd_active && out_rd_slot == SLOT_IDX_W'(s)));
+    end
+  end
+
+  a_fv_mark_takes_free :
+  assert property (disable iff (!rst_n)
+      found && !(&busy) |-> !busy[u_ctrl.free_slot] ##1 busy[$past(
+      u_ctrl.free_slot
+  )])
+  else $error("mark did not take a free slot");
+
+  a_fv_overrun_leaves_slots :
+  assert property (disable iff (!rst_n) found && &busy |-> evt_overrun && alloc == '0)
+  else $error("mark with both slots busy not dropped");
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_fv_slot
+    a_fv_one_owner :
+    assert property (disable iff (!rst_n) !(fv_fill_owner[s] && fv_out_owner[s]))
+    else $error("slot %0d owned by the decode and the output", s);
+
+    a_fv_owned_busy :
+    assert property (disable iff (!rst_n) fv_fill_owner[s] || fv_out_owner[s] |-> busy[s])
+    else $error("slot %0d owned while free", s);
+
+    a_fv_freed_by_tlast_or_abort :
+    assert property (disable iff (!rst_n) busy[s] && !alloc[s] |=> busy[s] || $past(
+        fv_tlast_on[s] || fv_abort_on[s]
+    ))
+    else $error("slot %0d freed without its tlast or abort", s);
+  end
+
+  a_fv_tlast_of_decoded :
+  assert property (disable iff (!rst_n) accept && m_axis_tlast |-> busy[head] && decoded[head])
+  else $error("tlast accepted for a slot that is not decoded");
+
+  a_fv_decode_margin :
+  assert property (disable iff (!rst_n)
+      dec_post |-> cycle + FV_MARGIN <= lr_cycle[dec_slot] + FIRST_BEAT_DELAY)
+  else
+    $error(
+        "decode ended %0d cycles before the first beat",
+        lr_cycle[dec_slot] + FIRST_BEAT_DELAY - cycle
+    );
+
+  // stream rules the proofs assume
+  a_fv_done_after_last_ref :
+  assert property (disable iff (!rst_n)
+      sector_done && u_ctrl.cur_kept |->
+      (u_ctrl.cur_lr && cycle - lr_cycle[u_ctrl.cur_slot] <= FV_DONE_MAX)
+      || (!u_ctrl.cur_lr && u_ctrl.last_ref))
+  else $error("sector_done %0d cycles after last_ref", cycle - lr_cycle[u_ctrl.cur_slot]);
+
+  a_fv_symbol_alone :
+  assert property (disable iff (!rst_n) u_ctrl.sym_valid |-> !u_ctrl.sector_done && !u_ctrl.sector_abort)
+  else $error("symbol in the cycle of a sector end");
+
+  a_fv_abort_before_last_ref :
+  assert property (disable iff (!rst_n)
+      u_ctrl.sector_abort |-> !u_ctrl.last_ref && !u_ctrl.cur_lr && !u_ctrl.sector_done)
+  else $error("abort after the sector's last_ref");
+
 endmodule
 
 bind tcr_rsdec tcr_rsdec_chk #(
