@@ -163,3 +163,198 @@ qualification never failed and the loop never lost lock in the run. The
 detector's error events at BER 1e-3 are often longer than three bits (68% by
 length), and a single such event in the 24 mark bits defeats a correlator that
 tolerates two errors.
+
+Formal proofs
+-------------
+
+The proofs run in SymbiYosys with Yosys's ``read_slang`` frontend. Each one is
+a harness in ``formal/`` (``tcr_*_fv.sv``) that instantiates units of ``rtl/``
+unchanged, drives their inputs with free values under the assumptions listed
+below, and checks immediate assertions, with helper registers where a property
+spans cycles. The sizes are those of ``tcr_pkg``. The harnesses leave out what
+a property does not read: sample values are kept modulo 16, the slot and zone
+RAMs are cut to free outputs, the slot harness cuts the first-beat wait
+counter, and the correction engine's data path drops out because only its
+schedule is observed.
+
+``make formal`` runs every ``formal/*.sby`` file and the M18 equivalence proof,
+three at a time (``FORMAL_JOBS``), each in its own folder under
+``$(BUILD)/formal``. A proof that fails, ends undecided or does not run fails
+the target. The times below are from one run on this machine with two jobs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 40 16 10
+
+   * - Proof
+     - Units
+     - Property
+     - Kind
+     - Time
+   * - ``tcr_itr_gearbox``
+     - ``tcr_itr_gearbox``
+     - Every lane output leaves once and in order, at the word and lane of its
+       bit index. No complete word is held back, the read end marks the last
+       word of the read, and no word follows it.
+     - Unbounded (abc pdr)
+     - 16 s
+   * - ``tcr_rsdec_slots``
+     - ``tcr_rsdec_ctrl``, ``_fill``, ``_out``
+     - A mark takes a free slot, or with both busy is dropped with
+       ``evt_overrun`` and leaves both alone. Symbols, slot writes and
+       correction write-backs reach only the slot of their own sector, which
+       the output does not own. The output reads only decoded slots. No slot
+       has two owners, and a slot is freed only by the acceptance of its
+       ``tlast`` beat or by its sector's abort.
+     - Unbounded (k-induction, depth 4, yices)
+     - 2 s
+   * - ``tcr_rsdec_axis``
+     - as above
+     - While ``m_axis_tvalid`` is high and ``m_axis_tready`` low, ``tvalid``,
+       ``tdata``, ``tlast`` and every ``sts_*`` signal hold.
+     - Unbounded (abc pdr)
+     - 3 s
+   * - ``tcr_rsdec_progress``
+     - ``tcr_rsdec_ctrl``, ``_syn``, ``_corr``, ``_crc``
+     - The decode of a sector ends at least 32 cycles before its first beat.
+     - Unbounded (k-induction, depth 3, yices)
+     - 15 s
+   * - ``tcr_moddec_erase``
+     - ``tcr_moddec_erase``
+     - The list never holds more than the cap, its entries are exactly the
+       first ``count`` slots and distinct symbols, a candidate is appended
+       while there is room, and on a full list it replaces the entry of
+       highest score (the latest offered among equals) only if its own score
+       is strictly lower.
+     - Bounded, depth 24 (yices)
+     - 140 s
+   * - ``tcr_regs_refuse``
+     - ``tcr_regs``
+     - A write to the shadow words of a zone with a commit pending completes
+       with ``pslverr``, requests nothing from the zone table and commits
+       nothing. A shadow write to a zone without a pending commit gets no
+       ``pslverr``.
+     - Unbounded (abc pdr)
+     - 2 s
+   * - ``tcr_regs_wait``
+     - ``tcr_regs``
+     - Every APB access completes within 113 access cycles, the completing
+       one included.
+     - Unbounded (k-induction, depth 3, yices)
+     - 5 s
+   * - ``mutant-M18``
+     - ``tcr_rsdec_chien``
+     - Mutant M18 is equivalent to the original module.
+     - Yosys equivalence checking
+     - 120 s
+
+Assumptions
+~~~~~~~~~~~
+
+Every proof starts from reset. The environment of each harness is restricted
+as follows, and the checkers assert each of these rules in every simulation
+(the ``a_fv_*`` assertions, listed under Checkers).
+
+- Gearbox: a read's first group holds three or four bits and every later one
+  seven or eight, groups come every cycle from the first to the final one, a
+  read start comes with no group in the NCO (the previous read's final group
+  may still be in the group stage), the read's first group comes six or more
+  cycles after its start, and the lane outputs of a group arrive four cycles
+  after its group stage (``PLAN_DELAY`` as ``tcr_itr`` sets it).
+- Buffer slots and stream: at most two sectors are in the symbol stream, a
+  mark comes only after the open sector's ``last_ref``, ``last_ref`` comes
+  once per sector, ``sector_done`` comes with it or later and an abort only
+  before it, no symbol comes in the cycle of a sector end, and ``sector_done`` comes only while the correction
+  engine is idle. The engine's result may come after any delay.
+- Decode schedule: the same stream rules, with ``sector_done`` at most 162
+  cycles after the sector's ``last_ref`` (32 or 33 cycles in the top-level
+  tests, up to 58 in the ``tcr_rsdec`` testbench). The tlast acceptance of a
+  slot is taken only after its first beat.
+- Erasure lists: offers to one list come at least four cycles apart, clears
+  included, in rising symbol order, and the cap changes only around a sector
+  start, before the clear.
+- Registers: the APB master keeps the APB4 rules, and snapshot requests come
+  at least 128 cycles apart.
+
+Decode schedule
+~~~~~~~~~~~~~~~
+
+The correction engine hands over a fixed 880 cycles after the syndrome
+handoff and the CRC pass takes 259 cycles more, so the decode of a sector ends
+1,142 cycles after its ``sector_done``. The first beat comes 1,336 cycles after
+``last_ref``. The decode therefore ends 194 - d cycles before the first beat,
+d being the distance from ``last_ref`` to ``sector_done``. The proof allows d
+up to 162 and so shows the required margin of 32 cycles. In the top-level
+tests d is 32 or 33, which gives a margin of 161 cycles. That
+the engine's own work ends within its 880 cycles is checked in simulation
+(``a_corr_idle_at_done``), not proved.
+
+APB access time
+~~~~~~~~~~~~~~~
+
+The interface specification gives no bound on APB wait states, so we prove one.
+The proof bounds the work the zone table still owes ahead of an access: the
+rest of the post-reset clear, the operation running, 6 cycles for each pending
+zone, a waiting snapshot, one more snapshot request with its request cycle, and
+3 cycles for the access itself. The worst case, 16 pending zones with a
+snapshot waiting and another requested, gives 112 wait states. Global
+registers and refused accesses complete in their first access cycle once the
+clear has ended.
+
+Read starts can follow each other 10 cycles apart (a gate high for one cycle,
+then the flush), and the ``invalid_zone`` test has requests 46 cycles apart.
+Such requests can delay a zone window access further, and the bound is not
+proved for them. The checker asserts the 113-cycle bound only where no two
+snapshot requests came closer than 128 cycles in the preceding 240 cycles.
+
+Mutants M18 and M19
+~~~~~~~~~~~~~~~~~~~
+
+Every row of ``dv/mutants.tsv`` is a deliberate test bug, applied to a copy of
+its file and never to ``rtl/``. ``formal/tcr_mutant_equiv.py`` applies a row to
+a copy under the build folder and compares the module built from the copy with
+the original, using Yosys's ``equiv_make``, ``equiv_struct``, ``equiv_simple``
+and ``equiv_induct``. M18 (``tcr_rsdec_chien``) is proved equivalent and
+``make formal`` repeats the proof. ``mutants.py`` knows only tested and waived
+rows, so the M18 row keeps its waiver with the proof named as the reason.
+
+M19 (``tcr_det_table``) is not proved. The same check left 79 of 3,052
+equivalence points unproven in two minutes, and eqy, which splits the design
+into about 1,400 partitions and proves each by SAT, did not finish in 20
+minutes. Its waiver stands with the reason in the table.
+
+Checkers
+~~~~~~~~
+
+The same properties run as concurrent assertions in the bound checkers, in
+a block headed ``FORMAL PROPERTIES`` at the end of each checker module. They
+reach into the bound unit by hierarchical names.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Checker
+     - Assertions
+   * - ``tcr_itr_chk``
+     - ``a_fv_gearbox_words``, ``a_fv_gearbox_order`` (a model queue of the
+       packed lane outputs), ``a_fv_gearbox_after_end``,
+       ``a_fv_gearbox_flush``, and the assumptions ``a_fv_gearbox_counts``,
+       ``a_fv_gearbox_start`` and ``a_fv_gearbox_first_group``
+   * - ``tcr_rsdec_chk``
+     - ``a_fv_mark_takes_free``, ``a_fv_overrun_leaves_slots``,
+       ``a_fv_one_owner``, ``a_fv_owned_busy``,
+       ``a_fv_freed_by_tlast_or_abort``, ``a_fv_tlast_of_decoded``,
+       ``a_fv_decode_margin``, and the assumptions
+       ``a_fv_done_after_last_ref``, ``a_fv_symbol_alone`` and
+       ``a_fv_abort_before_last_ref``. The AXI4-Stream hold is the existing
+       ``a_payload_held``, and the existing ``a_write_not_read``,
+       ``a_read_decoded``, ``a_symbol_into_busy``, ``a_stream_depth`` and
+       ``a_handoff_idle`` cover the rest of the slot rules
+   * - ``tcr_moddec_chk``
+     - Per list: ``a_fv_list_cap``, ``a_fv_list_entries``,
+       ``a_fv_list_append``, ``a_fv_list_replace``, and the assumptions
+       ``a_fv_list_order``, ``a_fv_list_gap`` and ``a_fv_list_cap_stable``
+   * - ``tcr_regs_chk``
+     - ``a_fv_pending_write_refused``, ``a_fv_shadow_write_taken`` and
+       ``a_fv_access_time``

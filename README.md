@@ -51,14 +51,20 @@ are `doc/architecture.rst`, the design review findings
 ## Building and testing
 
 ```
-make lint elab test mutants
+make lint elab test mutants coverage formal
 ```
 
-This is the command that CI runs (`.ci/run`). `lint` runs Verilator `-Wall`
-and slang on the design, `elab` refuses latches, combinational loops and
-undriven or multiply driven nets, `test` runs the C model self-tests, the unit
-testbenches of `tcr_itr` and `tcr_rsdec` and the top-level tests of
-`dv/tests.list`, and `mutants` runs the mutant table `dv/mutants.tsv`.
+This is the command that CI runs (`.ci/run`, which first installs the packages
+it needs and stops if a tool of the machine image is missing). `lint` runs
+Verilator `-Wall` and slang on the design, `elab` refuses latches,
+combinational loops and undriven or multiply driven nets, `test` runs the C
+model self-tests, the unit testbenches of `tcr_itr` and `tcr_rsdec` and the
+top-level tests of `dv/tests.list`, `mutants` runs the mutant table
+`dv/mutants.tsv`, and `coverage` measures line and branch coverage. `formal`
+runs the SymbiYosys proofs in `formal/` (gearbox order, buffer slots,
+AXI4-Stream hold, decode schedule, erasure lists and APB) and the equivalence
+proof of mutant M18, in about three minutes with `FORMAL_JOBS=3`; each proof's
+kind and depth are listed in `doc/verification.rst`.
 `make ber`, `make sync-target` and `make synth` measure the targets below.
 The tools behind each step are listed in `tools/README.rst`.
 
@@ -86,8 +92,15 @@ The tools behind each step are listed in `tools/README.rst`.
 - `counter_races` seed 3 fails: with a commit completing in the read start's
   snapshot request cycle, the first sector reports 8 erasures where the model
   predicts 10, so either the commit reached that snapshot or the loops differ.
-- Mutants M18 and M19 are waived as equivalent (an extra loop iteration that
-  writes past an array's end); neither was proved by a tool.
+- Mutant M19 is waived as equivalent (an extra loop iteration that writes past
+  an array's end) without a proof: Yosys equivalence checking left 79 of 3,052
+  points unproven and eqy did not finish in 20 minutes. M18 is proved
+  equivalent by `make formal`.
+- The erasure list proof is bounded (24 cycles, lists of up to five entries):
+  k-induction over the 40-entry list did not finish in 10 minutes.
+- The APB access bound (112 wait states) is proved only for snapshot requests
+  128 or more cycles apart. Read starts can come 10 cycles apart, and how long
+  an access can then wait is not bounded by any proof.
 
 - Sync target missed: 99.10% of 2,000 preambles at the exact bit, against
   99.5%. Every miss is a mark with more than two decision errors, from the
@@ -103,4 +116,4 @@ The tools behind each step are listed in `tools/README.rst`.
   for example four errors spaced three bits apart.
 - Erasure list contents are compared with the model only through the status
   and the corrected data, not entry by entry at the decoder.
-- Coverage, formal proofs and layout are not run yet.
+- Coverage and layout are not run yet.
