@@ -180,7 +180,9 @@ schedule is observed.
 ``make formal`` runs every ``formal/*.sby`` file and the M18 equivalence proof,
 three at a time (``FORMAL_JOBS``), each in its own folder under
 ``$(BUILD)/formal``. A proof that fails, ends undecided or does not run fails
-the target. The times below are from one run on this machine with two jobs.
+the target. The times below are from one run of ``.ci/run``'s package
+installs and ``make formal`` in a fresh clone on this machine, with three
+jobs, which took 3 minutes 17 seconds in all.
 
 .. list-table::
    :header-rows: 1
@@ -197,7 +199,7 @@ the target. The times below are from one run on this machine with two jobs.
        bit index. No complete word is held back, the read end marks the last
        word of the read, and no word follows it.
      - Unbounded (abc pdr)
-     - 16 s
+     - 25 s
    * - ``tcr_rsdec_slots``
      - ``tcr_rsdec_ctrl``, ``_fill``, ``_out``
      - A mark takes a free slot, or with both busy is dropped with
@@ -207,7 +209,7 @@ the target. The times below are from one run on this machine with two jobs.
        has two owners, and a slot is freed only by the acceptance of its
        ``tlast`` beat or by its sector's abort.
      - Unbounded (k-induction, depth 4, yices)
-     - 2 s
+     - 3 s
    * - ``tcr_rsdec_axis``
      - as above
      - While ``m_axis_tvalid`` is high and ``m_axis_tready`` low, ``tvalid``,
@@ -218,7 +220,7 @@ the target. The times below are from one run on this machine with two jobs.
      - ``tcr_rsdec_ctrl``, ``_syn``, ``_corr``, ``_crc``
      - The decode of a sector ends at least 32 cycles before its first beat.
      - Unbounded (k-induction, depth 3, yices)
-     - 15 s
+     - 16 s
    * - ``tcr_moddec_erase``
      - ``tcr_moddec_erase``
      - The list never holds more than the cap, its entries are exactly the
@@ -227,7 +229,7 @@ the target. The times below are from one run on this machine with two jobs.
        highest score (the latest offered among equals) only if its own score
        is strictly lower.
      - Bounded, depth 24 (yices)
-     - 140 s
+     - 120 s
    * - ``tcr_regs_refuse``
      - ``tcr_regs``
      - A write to the shadow words of a zone with a commit pending completes
@@ -235,18 +237,18 @@ the target. The times below are from one run on this machine with two jobs.
        nothing. A shadow write to a zone without a pending commit gets no
        ``pslverr``.
      - Unbounded (abc pdr)
-     - 2 s
+     - 3 s
    * - ``tcr_regs_wait``
      - ``tcr_regs``
      - Every APB access completes within 113 access cycles, the completing
        one included.
      - Unbounded (k-induction, depth 3, yices)
-     - 5 s
+     - 3 s
    * - ``mutant-M18``
      - ``tcr_rsdec_chien``
      - Mutant M18 is equivalent to the original module.
      - Yosys equivalence checking
-     - 120 s
+     - 165 s
 
 Assumptions
 ~~~~~~~~~~~

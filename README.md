@@ -63,8 +63,9 @@ top-level tests of `dv/tests.list`, `mutants` runs the mutant table
 `dv/mutants.tsv`, and `coverage` measures line and branch coverage. `formal`
 runs the SymbiYosys proofs in `formal/` (gearbox order, buffer slots,
 AXI4-Stream hold, decode schedule, erasure lists and APB) and the equivalence
-proof of mutant M18, in about three minutes with `FORMAL_JOBS=3`; each proof's
-kind and depth are listed in `doc/verification.rst`.
+proof of mutant M18, in about three and a half minutes with three jobs
+(`FORMAL_JOBS`). Each proof's kind and depth are listed in
+`doc/verification.rst`.
 `make ber`, `make sync-target` and `make synth` measure the targets below.
 The tools behind each step are listed in `tools/README.rst`.
 
