@@ -182,7 +182,10 @@ three at a time (``FORMAL_JOBS``), each in its own folder under
 ``$(BUILD)/formal``. A proof that fails, ends undecided or does not run fails
 the target. The times below are from one run of ``.ci/run``'s package
 installs and ``make formal`` in a fresh clone on this machine, with three
-jobs, which took 3 minutes 17 seconds in all.
+jobs, which took 3 minutes 17 seconds in all. The environments of the
+k-induction proofs were also checked by hand with cover runs (a syndrome
+handoff, a decode result, an output read, an overrun and a zone access of four
+cycles, each reached from reset), which ``make formal`` does not repeat.
 
 .. list-table::
    :header-rows: 1
