@@ -470,7 +470,7 @@ as follows, and the checkers assert each of these rules in every simulation
   once per sector, ``sector_done`` comes with it or later and an abort only
   before it, no symbol comes in the cycle of a sector end, and ``sector_done`` comes only while the correction
   engine is idle. The engine's result may come after any delay.
-- Decode schedule: the same stream rules, with ``sector_done`` at most 162
+- Decode schedule: the same stream rules, with ``sector_done`` at most 122
   cycles after the sector's ``last_ref`` (32 or 33 cycles in the top-level
   tests, up to 58 in the ``tcr_rsdec`` testbench). The tlast acceptance of a
   slot is taken only after its first beat.
@@ -483,14 +483,14 @@ as follows, and the checkers assert each of these rules in every simulation
 Decode schedule
 ~~~~~~~~~~~~~~~
 
-The correction engine hands over a fixed 880 cycles after the syndrome
+The correction engine hands over a fixed 920 cycles after the syndrome
 handoff and the CRC pass takes 259 cycles more, so the decode of a sector ends
-1,142 cycles after its ``sector_done``. The first beat comes 1,336 cycles after
-``last_ref``. The decode therefore ends 194 - d cycles before the first beat,
+1,182 cycles after its ``sector_done``. The first beat comes 1,336 cycles after
+``last_ref``. The decode therefore ends 154 - d cycles before the first beat,
 d being the distance from ``last_ref`` to ``sector_done``. The proof allows d
-up to 162 and so shows the required margin of 32 cycles. In the top-level
-tests d is 32 or 33, which gives a margin of 161 cycles. That
-the engine's own work ends within its 880 cycles is checked in simulation
+up to 122 and so shows the required margin of 32 cycles. In the top-level
+tests d is 32 or 33, which gives a margin of 121 cycles. That
+the engine's own work ends within its 920 cycles is checked in simulation
 (``a_corr_idle_at_done``), not proved.
 
 APB access time

@@ -2,7 +2,7 @@
 module tcr_rsdec_progress_fv
   import tcr_pkg::*;
 #(
-    parameter int unsigned DONE_MAX = 162,  // last_ref to sector_done, at most
+    parameter int unsigned DONE_MAX = 122,  // last_ref to sector_done, at most
     parameter int unsigned MARGIN   = 32    // decode end to first beat, at least
 ) (
     input logic                   clk,
@@ -17,7 +17,7 @@ module tcr_rsdec_progress_fv
 
   localparam int unsigned SLOT_IDX_W = $clog2(SLOTS);
   localparam int unsigned AGE_W = 12;
-  localparam int unsigned CORR_CYCLES = 880;
+  localparam int unsigned CORR_CYCLES = 920;
 
   // Cycles of the schedule, counted from st_done (dec_age) and from the
   // cycle of last_ref (lr_age).
@@ -167,7 +167,7 @@ module tcr_rsdec_progress_fv
     end
     dec_age_q <= st_done ? age_t'(1) : (dec_age_q == '1 ? dec_age_q : dec_age_q + 1'b1);
     for (int s = 0; s < SLOTS; s++) begin
-      if (u_ctrl.lr_take && u_ctrl.cur_slot == SLOT_IDX_W'(s)) begin
+      if (u_ctrl.last_ref_take && u_ctrl.cur_slot == SLOT_IDX_W'(s)) begin
         lr_age_q[s] <= age_t'(1);
       end else if (lr_age_q[s] != '1) begin
         lr_age_q[s] <= lr_age_q[s] + 1'b1;
@@ -196,14 +196,14 @@ module tcr_rsdec_progress_fv
       assume (u_ctrl.cur_valid && !(sector_done && sector_abort));
     end
     if (sector_done) begin
-      assume (!decoding_q && !st_done && (!u_ctrl.cur_kept || (u_ctrl.cur_lr && cur_lr_age_ok)
-                              || (!u_ctrl.cur_lr && last_ref)));
+      assume (!decoding_q && !st_done && (!u_ctrl.cur_kept || (u_ctrl.cur_last_ref && cur_lr_age_ok)
+                              || (!u_ctrl.cur_last_ref && last_ref)));
     end
-    if (u_ctrl.cur_kept && u_ctrl.cur_lr && lr_age_q[u_ctrl.cur_slot] == age_t'(DONE_MAX)) begin
+    if (u_ctrl.cur_kept && u_ctrl.cur_last_ref && lr_age_q[u_ctrl.cur_slot] == age_t'(DONE_MAX)) begin
       assume (sector_done);
     end
     if (sector_abort) begin
-      assume (!u_ctrl.cur_lr && !last_ref);
+      assume (!u_ctrl.cur_last_ref && !last_ref);
     end
     if (out_release) begin
       assume (busy[head] && decoded[head] && due[head] && due_q[head]);
@@ -237,7 +237,7 @@ module tcr_rsdec_progress_fv
       assert (!dec_post || (decoding_q && dec_age_q == age_t'(POST_AGE)));
       if (u_ctrl.cur_kept) begin
         assert (busy[u_ctrl.cur_slot] && !decoded[u_ctrl.cur_slot] && !due[u_ctrl.cur_slot]);
-        assert (u_ctrl.waiting[u_ctrl.cur_slot] == u_ctrl.cur_lr);
+        assert (u_ctrl.waiting[u_ctrl.cur_slot] == u_ctrl.cur_last_ref);
         assert (!(decoding_q && dec_slot == u_ctrl.cur_slot));
       end
       if (u_ctrl.next_valid && !u_ctrl.next_drop) begin
@@ -262,7 +262,7 @@ module tcr_rsdec_progress_fv
                     >= (AGE_W + 1)'(lr_age_q[s]));
           end else if (!((decoding_q || st_done) && dec_slot == SLOT_IDX_W'(s))) begin
             assert (lr_age_q[s] <= age_t'(DONE_MAX));
-            assert (u_ctrl.cur_kept && u_ctrl.cur_lr && u_ctrl.cur_slot == SLOT_IDX_W'(s));
+            assert (u_ctrl.cur_kept && u_ctrl.cur_last_ref && u_ctrl.cur_slot == SLOT_IDX_W'(s));
           end
         end
         if (due[s]) begin

@@ -400,7 +400,7 @@ module tcr_rsdec_slot_fv
         assert (dropped_q == u_ctrl.cur_drop);
         assert (dropped_q || (sector_slot_q == u_ctrl.cur_slot && busy[sector_slot_q]
                               && !decoded[sector_slot_q]));
-        assert (dropped_q || lr_sent_q == u_ctrl.cur_lr);
+        assert (dropped_q || lr_sent_q == u_ctrl.cur_last_ref);
       end
       if (behind_q) begin
         assert (behind_dropped_q == u_ctrl.next_drop);

@@ -343,7 +343,7 @@ module tcr_rsdec_chk
   // Copies of the slot, stream and decode schedule proofs, with the sector
   // stream rules that those proofs assume. The AXI4-Stream hold is
   // a_payload_held above. Dotted names are looked up in the bound tcr_rsdec.
-  localparam longint FV_DONE_MAX = 162;  // last_ref to sector_done
+  localparam longint FV_DONE_MAX = 122;  // last_ref to sector_done
   localparam longint FV_MARGIN = 32;  // decode end to first beat
 
   logic [SLOTS-1:0] fv_tlast_on;
@@ -406,8 +406,8 @@ module tcr_rsdec_chk
   a_fv_done_after_last_ref :
   assert property (disable iff (!rst_n)
       sector_done && u_ctrl.cur_kept |->
-      (u_ctrl.cur_lr && cycle - lr_cycle[u_ctrl.cur_slot] <= FV_DONE_MAX)
-      || (!u_ctrl.cur_lr && u_ctrl.last_ref))
+      (u_ctrl.cur_last_ref && cycle - lr_cycle[u_ctrl.cur_slot] <= FV_DONE_MAX)
+      || (!u_ctrl.cur_last_ref && u_ctrl.last_ref))
   else $error("sector_done %0d cycles after last_ref", cycle - lr_cycle[u_ctrl.cur_slot]);
 
   a_fv_symbol_alone :
@@ -416,7 +416,7 @@ module tcr_rsdec_chk
 
   a_fv_abort_before_last_ref :
   assert property (disable iff (!rst_n)
-      u_ctrl.sector_abort |-> !u_ctrl.last_ref && !u_ctrl.cur_lr && !u_ctrl.sector_done)
+      u_ctrl.sector_abort |-> !u_ctrl.last_ref && !u_ctrl.cur_last_ref && !u_ctrl.sector_done)
   else $error("abort after the sector's last_ref");
 
 endmodule
