@@ -180,12 +180,16 @@ module tcr_det
       s1_read_end     <= 1'b0;
       s1_gate         <= '0;
     end else begin
-      s1_valid        <= launch;
-      s1_ready        <= pend_ready;
-      s1_read_start   <= pend_read_start;
-      s1_sector_start <= pend_sector_start;
-      s1_read_end     <= pend_read_end;
-      s1_gate         <= pend_gate;
+      s1_valid <= launch;
+      // Load the sideband only with its word. A word held in pend through an input gap
+      // would otherwise show its marks a clock ahead of it.
+      if (launch) begin
+        s1_ready        <= pend_ready;
+        s1_read_start   <= pend_read_start;
+        s1_sector_start <= pend_sector_start;
+        s1_read_end     <= pend_read_end;
+        s1_gate         <= pend_gate;
+      end
     end
   end
 
