@@ -548,6 +548,7 @@ module tb;
   } bit_range_t;
 
   localparam int DET_REPORTS = 4;
+  localparam int DET_GAP_SECTORS = 16;  // det_mark_gap
 
   bit det_probe_on;
   int det_probe_delay;
@@ -566,6 +567,8 @@ module tb;
   longint det_words_differ;
   longint det_decisions_differ;
   longint det_unplaced;
+  bit det_start_in;  // back-to-back start word at the detector input in the last cycle
+  int det_gap_starts;
 
   function automatic void det_probe_start(int delay);
     det_field_bits = new[det_fields.size()];
@@ -575,12 +578,17 @@ module tb;
       det_field_errors[i] = 0;
     end
     det_probe_delay = delay;
+    det_start_in = 1'b0;
+    det_gap_starts = 0;
     det_probe_on = 1'b1;
   endfunction
 
   function automatic void det_take_design();
 `ifndef TCR_GATE_LEVEL
     det_word_t entry;
+    if (det_start_in && u_dut.eq_bus.valid !== 1'b1) det_gap_starts++;
+    det_start_in = u_dut.eq_bus.valid === 1'b1 && u_dut.eq_bus.sector_start === 1'b1 &&
+        u_dut.eq_bus.read_start !== 1'b1;
     if (u_dut.det_bus.valid !== 1'b1) return;
     if (u_dut.det_bus.read_start === 1'b1) begin
       det_design_read++;

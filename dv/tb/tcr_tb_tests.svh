@@ -51,6 +51,7 @@
         "eq_limits": return 60_000;
         "s8_block_boundary": return 30_000;
         "ber_point": return 20_000 + 6_000 * longint'(ber_sectors());
+        "det_mark_gap": return 20_000 + 6_000 * longint'(DET_GAP_SECTORS);
         default: return 20_000;
       endcase
     endfunction
@@ -1147,12 +1148,15 @@
 
     task automatic test_ber_point();
       int snr_centi = 2400;
-      int sectors = ber_sectors();
+      void'($value$plusargs("SNR_CENTI=%d", snr_centi));
+      ber_run(snr_centi, ber_sectors());
+    endtask
+
+    task automatic ber_run(int snr_centi, int sectors);
       int marks;
       longint bits = 0;
       longint bit_errors = 0;
       int slipped_fields = 0;
-      void'($value$plusargs("SNR_CENTI=%d", snr_centi));
       bring_up();
       mark_start();
       step = $sformatf("%0d sectors at %0.2f dB", sectors, real'(snr_centi) / 100.0);
@@ -1185,6 +1189,19 @@
                snr_centi, bits, bit_errors, real'(bit_errors) / real'(bits == 0 ? 1 : bits), det_words_compared,
                det_decisions_differ);
       tcr_chan_set_channel(100.0, 2.0, 1.0, 0.0);
+    endtask
+
+    // MARK ACROSS A GAP AT THE DETECTOR
+    // With seed 1 the start word after the sixth of 16 sectors at 23.0 dB reaches
+    // the detector right ahead of a gearbox cycle without a word. The test fails if
+    // no such word comes, and the detector checker sees whether the mark goes out
+    // with its word.
+    task automatic test_det_mark_gap();
+      ber_run(2300, DET_GAP_SECTORS);
+`ifndef TCR_GATE_LEVEL
+      $display("%0d back-to-back start words followed by a cycle without a word", det_gap_starts);
+      if (det_gap_starts == 0) fail("no back-to-back start word was followed by a cycle without a word");
+`endif
     endtask
 
     // Loop off through kp_acq = 0 and the adaptation shifts at zero: the
@@ -2476,6 +2493,7 @@
         "eq_limits": test_eq_limits();
         "s8_block_boundary": test_s8_block_boundary();
         "ber_point": test_ber_point();
+        "det_mark_gap": test_det_mark_gap();
         default: $fatal(1, "unknown test %s", test_name);
       endcase
     endtask
