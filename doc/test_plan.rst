@@ -366,6 +366,12 @@ Tests
        at which the twin interpolated its bit, less the equalizer delay, and
        those on data field bits are counted against the written levels. The
        log gives the bits and errors of each field and in total.
+   * - det_mark_gap
+     - ber_point at 23.0 dB with 16 sectors. With seed 1 the word that
+       starts the seventh sector reaches the detector just before a gearbox
+       cycle without a word, and the test fails if no such word comes. The
+       detector checker requires every mark on ``det_bus`` to rise with its
+       own word, and every decision must equal the twin's.
 
    * - gate_in_flush
      - Nine reads in a row. Each gate but the last falls in cycle f and is
@@ -639,12 +645,6 @@ Limits
   outputs match the twin in both.
   differs from the twin's (10 against 12), while a commit completing one
   cycle before the request gives a match.
-- ber_point fails at 23.0 dB with seed 1 and 24 sectors on the detector
-  checker's a_mark_with_word. In cycle 78,886 ``det_bus.sector_start`` rises
-  in a cycle without a word, one cycle ahead of its word, after the input
-  word that carries the back-to-back sector start was followed by a gearbox
-  cycle without a word. The decisions still equal the twin's in every bit.
-  The points of ``make ber-rtl`` start at 23.5 dB, where the run passes.
 - Reads start a few bits into the first preamble. A read that starts in the
   gap can have its 2T detection straddle the preamble's start, and the
   sync target measures that case separately.
