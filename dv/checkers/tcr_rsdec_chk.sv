@@ -395,20 +395,20 @@ module tcr_rsdec_chk
 
   a_fv_decode_margin :
   assert property (disable iff (!rst_n)
-      dec_post |-> cycle + FV_MARGIN <= lr_cycle[dec_slot] + FIRST_BEAT_DELAY)
+      dec_post |-> cycle + FV_MARGIN <= last_ref_cycle[dec_slot] + FIRST_BEAT_DELAY)
   else
     $error(
         "decode ended %0d cycles before the first beat",
-        lr_cycle[dec_slot] + FIRST_BEAT_DELAY - cycle
+        last_ref_cycle[dec_slot] + FIRST_BEAT_DELAY - cycle
     );
 
   // stream rules the proofs assume
   a_fv_done_after_last_ref :
   assert property (disable iff (!rst_n)
       sector_done && u_ctrl.cur_kept |->
-      (u_ctrl.cur_last_ref && cycle - lr_cycle[u_ctrl.cur_slot] <= FV_DONE_MAX)
+      (u_ctrl.cur_last_ref && cycle - last_ref_cycle[u_ctrl.cur_slot] <= FV_DONE_MAX)
       || (!u_ctrl.cur_last_ref && u_ctrl.last_ref))
-  else $error("sector_done %0d cycles after last_ref", cycle - lr_cycle[u_ctrl.cur_slot]);
+  else $error("sector_done %0d cycles after last_ref", cycle - last_ref_cycle[u_ctrl.cur_slot]);
 
   a_fv_symbol_alone :
   assert property (disable iff (!rst_n) u_ctrl.sym_valid |-> !u_ctrl.sector_done && !u_ctrl.sector_abort)
