@@ -180,6 +180,14 @@ the timing loop frozen from the rise, the positions are those of the open loop,
 which the self-test and the ``open_loop`` test check against the exact read
 geometry.
 
+The twin holds acquisition and tracking errors in separate queues and decides
+on a tracking error's drop when its ADC word comes up. The errors of the last
+20 tracking words before a back-to-back sector start are dropped, and the ADC
+words they would fall in can hold the first acquisition errors of the new
+sector. Such a word applies the acquisition error alone. Two errors left in
+one ADC word after the drops stop the twin with an internal error, because the
+specification allows at most one.
+
 The loop filter of the timing unit has a testbench of its own
 (dv/unit/itr_loop), because no top-level test drives the integrator to the
 ends of its window. It applies random increments up to the full range at four

@@ -153,12 +153,16 @@ void twin_stream_loops(twin_read_t *read, const twin_fields_t *fields, int close
     read->adapt_on = closed;
 }
 
-static void schedule(twin_loop_t *loop, int64_t word, int64_t source, int64_t error, int kp, int ki)
+/* Acquisition and tracking errors are kept in rings of their own. A
+   tracking error that a sector start drops can fall due in the same ADC
+   word as an acquisition error of the new sector, so the drop is decided
+   when the word comes up. */
+static void schedule(twin_loop_error_t *ring, int64_t word, int64_t source, int64_t error, int kp, int ki)
 {
-    twin_loop_error_t *slot = &loop->error[SLOT(word)];
+    twin_loop_error_t *slot = &ring[SLOT(word)];
 
     if (slot->word == word)
-        twin_on_internal_error("two timing errors in one ADC word");
+        twin_on_internal_error("two timing errors of one kind in one ADC word");
     slot->word = word;
     slot->source = source;
     slot->step = loop_term(error, 12, kp);
@@ -174,16 +178,26 @@ static int nco_word(twin_loop_t *loop, const twin_read_t *read, int frozen, int6
     int64_t step = 0;
     int64_t integral = 0;
     int64_t kick = 0;
-    twin_loop_error_t *error = &loop->error[SLOT(m)];
-    int use_error = error->word == m;
+    twin_loop_error_t *tracking = &loop->tracking[SLOT(m)];
+    twin_loop_error_t *acquisition = &loop->acquisition[SLOT(m)];
+    twin_loop_error_t *error = NULL;
+    int use_error;
     int jump_here = 0;
     int count = 0;
 
-    if (use_error) {
-        error->word = -1;
-        if (error->source >= 0 && sector_start_in(read, error->source + 1, error->source + TWIN_TRACK_WORDS))
-            use_error = 0;
+    /* error due in this word */
+    if (tracking->word == m) {
+        tracking->word = -1;
+        if (!sector_start_in(read, tracking->source + 1, tracking->source + TWIN_TRACK_WORDS))
+            error = tracking;
     }
+    if (acquisition->word == m) {
+        acquisition->word = -1;
+        if (error)
+            twin_on_internal_error("two timing errors in one ADC word");
+        error = acquisition;
+    }
+    use_error = error != NULL;
 
     /* zero-phase jump */
     switch (loop->jump_state) {
@@ -284,7 +298,7 @@ static void acquire_group(twin_read_t *read, int64_t m, int64_t first, int count
         }
         error += (int64_t)value * expected_2t(k - 1, loop->rho) - (int64_t)read->v[RING(k - 1)] * e;
     }
-    schedule(loop, m + TWIN_ACQ_LATENCY, -1, error, loop->kp_acq, loop->acq_integral);
+    schedule(loop->acquisition, m + TWIN_ACQ_LATENCY, -1, error, loop->kp_acq, loop->acq_integral);
 }
 
 /* ZERO-PHASE START */
@@ -517,7 +531,7 @@ static void emit_word(twin_read_t *read, int64_t word, int64_t adc_word)
     if (read->loop.on && source >= 0 && read->result_word[WORD(source)] == source) {
         twin_span_t *span = twin_stream_span(read, source);
         if (span && span->track >= 0 && source >= span->track)
-            schedule(&read->loop, adc_word + TWIN_TRACK_LATENCY, source, read->result_track[WORD(source)],
+            schedule(read->loop.tracking, adc_word + TWIN_TRACK_LATENCY, source, read->result_track[WORD(source)],
                      read->loop.kp_trk, read->loop.ki_trk);
     }
     read->next_word = word + 1;
@@ -673,8 +687,10 @@ void twin_stream_begin(twin_read_t *read, int64_t cycle)
     read->blank_to = TWIN_DET_READY_READ;
     read->dead_from = TWIN_NEVER;
     read->sync.state = SYNC_ACQUIRE;
-    for (int i = 0; i < TWIN_ERROR_RING; i++)
-        read->loop.error[i].word = -1;
+    for (int i = 0; i < TWIN_ERROR_RING; i++) {
+        read->loop.acquisition[i].word = -1;
+        read->loop.tracking[i].word = -1;
+    }
     for (int i = 0; i < TWIN_WORD_RING; i++)
         read->result_word[i] = -1;
     read->loop.jump_end = -1;
@@ -759,9 +775,11 @@ int64_t twin_stream_predict_cycle(const twin_read_t *read, int64_t bit, uint32_t
 int twin_stream_errors_left(const twin_read_t *read)
 {
     for (int i = 0; i < TWIN_ERROR_RING; i++) {
-        const twin_loop_error_t *error = &read->loop.error[i];
-        if (error->word >= read->loop.word &&
-            (error->source < 0 || !sector_start_in(read, error->source + 1, error->source + TWIN_TRACK_WORDS)))
+        const twin_loop_error_t *tracking = &read->loop.tracking[i];
+        if (read->loop.acquisition[i].word >= read->loop.word)
+            return 1;
+        if (tracking->word >= read->loop.word &&
+            !sector_start_in(read, tracking->source + 1, tracking->source + TWIN_TRACK_WORDS))
             return 1;
     }
     return 0;

@@ -139,7 +139,8 @@ typedef struct {
     int64_t next_bit;
     int64_t integ_last;   /* I of the previous ADC word, Q2.40 */
     int64_t integ_before; /* I two ADC words back */
-    twin_loop_error_t error[TWIN_ERROR_RING];
+    twin_loop_error_t acquisition[TWIN_ERROR_RING];
+    twin_loop_error_t tracking[TWIN_ERROR_RING];
 
     /* zero-phase jump */
     int jump_state;
