@@ -652,11 +652,6 @@ Limits
   (erase_cap_ties seed 3) and a failing parity word read as passing
   (erase_edc_blocks seed 12 before the quiet field end). The
   specification allows a gap of any content.
-- With seed 4, corrupt_symbol (listed as known) and apb_commit_b2b stop on
-  the twin's own check "two timing errors in one ADC word", about 25 cycles
-  after the third sector's c(k_last). The specification allows at most one
-  error in an ADC word. Both runs start at phase 0x9cc0a5, and the design's
-  outputs match the twin in both.
 - ber_point fails at 23.0 dB with seed 1 and 24 sectors on the detector
   checker's a_mark_with_word. In cycle 78,886 ``det_bus.sector_start`` rises
   in a cycle without a word, one cycle ahead of its word, after the input
