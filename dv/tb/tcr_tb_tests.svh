@@ -1255,26 +1255,31 @@
       longint rise_word;
     } replay_t;
 
-    localparam replay_t SYNC_REPLAYS[18] = '{
-        '{100280, 40322},
-        '{100298, 42911},
-        '{100304, 43775},
-        '{100528, 75899},
-        '{100604, 86796},
-        '{100687, 98699},
-        '{100755, 108473},
-        '{100854, 122690},
-        '{100966, 138749},
-        '{101055, 151515},
-        '{101103, 158412},
-        '{101110, 159412},
-        '{101191, 171027},
-        '{101226, 176052},
-        '{101245, 178785},
-        '{101406, 201868},
-        '{101722, 247197},
-        '{101932, 277324}
-    };
+    localparam int SYNC_REPLAY_CASES = 18;
+
+    function automatic replay_t sync_replay_case(int index);
+      case (index)
+        0: return '{100280, 40322};
+        1: return '{100298, 42911};
+        2: return '{100304, 43775};
+        3: return '{100528, 75899};
+        4: return '{100604, 86796};
+        5: return '{100687, 98699};
+        6: return '{100755, 108473};
+        7: return '{100854, 122690};
+        8: return '{100966, 138749};
+        9: return '{101055, 151515};
+        10: return '{101103, 158412};
+        11: return '{101110, 159412};
+        12: return '{101191, 171027};
+        13: return '{101226, 176052};
+        14: return '{101245, 178785};
+        15: return '{101406, 201868};
+        16: return '{101722, 247197};
+        17: return '{101932, 277324};
+        default: return '{0, 0};
+      endcase
+    endfunction
 
     // The sync target program's uniform draw from a key.
     function automatic real target_uniform(longint unsigned key);
@@ -1293,8 +1298,8 @@
       int mark;
       longint give_up;
       real slip;
-      if (seed < 1 || seed > $size(SYNC_REPLAYS)) $fatal(1, "sync_replay has cases 1 to %0d", $size(SYNC_REPLAYS));
-      replay = SYNC_REPLAYS[seed-1];
+      if (seed < 1 || seed > SYNC_REPLAY_CASES) $fatal(1, "sync_replay has cases 1 to %0d", SYNC_REPLAY_CASES);
+      replay = sync_replay_case(seed - 1);
       key = longint'(replay.seed) << 8;
       phase = target_uniform(key + 1);
       channel_ppm = (2.0 * target_uniform(key + 2) - 1.0) * 2000.0;
