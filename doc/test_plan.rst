@@ -632,12 +632,6 @@ Limits
   reports them. Those of tcr_cover_chk are counted by ``make coverage``.
 - After a read that ends with timing errors still due, the other tests skip
   the loop registers, and only loop_after_timeout compares them.
-- With seed 3, counter_races fails on the first sector of the commit step.
-  A ``ZONE_COMMIT`` write completing in the read start's request cycle, or
-  one cycle later, must not reach that sector's snapshot, and the twin
-  decodes it with the old zone version. The design's ``sts_erasures``
-  differs from the twin's in the erasure counts, while a commit completing
-  one cycle before the request gives a match.
 - The erasure lists of a dropped sector are not compared, because the twin
   keeps no prediction for it.
 - The scores of the candidates are not visible at the ports or through the

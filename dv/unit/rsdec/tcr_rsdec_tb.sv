@@ -464,16 +464,25 @@ module tcr_rsdec_tb;
     check("reference", ok);
   endtask
 
-  // Each vector's received word goes into interleave 0 of a zero sector.
+  // Each vector's received word goes into interleave 0 of a zero sector. A
+  // galois success whose word has nonzero syndromes is a failure that galois
+  // did not notice, so the reference must fail there.
   function automatic bit galois_vectors();
     int fd = $fopen("dv/tests/cases/rs_vectors.txt", "r");
     string tag;
     int count;
+    int corrected;
+    int position;
+    int unsigned value;
+    int unsigned codeword[RS_N];
     int unsigned word[RS_N];
     int unsigned decoded[RS_N];
     int matched = 0;
+    int unnoticed = 0;
+    bit galois_codeword;
     bit ok = 1;
     rs_sector v = new("galois");
+    rs_sector g = new("galois_word");
     if (fd == 0) begin
       $display("ERROR: no galois vectors");
       return 0;
@@ -481,28 +490,50 @@ module tcr_rsdec_tb;
     while ($fscanf(
         fd, "%s", tag
     ) == 1) begin
-      if (tag == "received") begin
-        foreach (word[j]) void'($fscanf(fd, "%h", word[j]));
+      if (tag == "codeword") begin
+        foreach (codeword[j]) void'($fscanf(fd, "%h", codeword[j]));
+      end else if (tag == "received") begin
+        word = codeword;
+        void'($fscanf(fd, "%d", count));
+        for (int k = 0; k < count; k++) begin
+          void'($fscanf(fd, "%d %h", position, value));
+          word[position] = value;
+        end
         v.user = '{default: 0};
         v.pad  = '0;
         v.encode();
         foreach (word[j]) v.sym[INTERLEAVES*j] = word[j];
         void'($fscanf(fd, "%s %d", tag, count));
         for (int k = 0; k < count; k++) begin
-          int pos;
-          void'($fscanf(fd, "%d", pos));
-          v.erase[0].push_back(pos);
+          void'($fscanf(fd, "%d", position));
+          v.erase[0].push_back(position);
         end
         void'($fscanf(fd, "%s", tag));
         v.predict();
         for (int m = 0; m < RS_PARITY; m++) begin
-          int unsigned value;
           void'($fscanf(fd, "%h", value));
           if (value != v.syn[0][m]) ok = 0;
         end
-        void'($fscanf(fd, "%s %d", tag, count));
-        foreach (decoded[j]) void'($fscanf(fd, "%h", decoded[j]));
-        if (count >= 0) begin
+
+        // galois's word
+        void'($fscanf(fd, "%s %d %d", tag, corrected, count));
+        decoded = word;
+        for (int k = 0; k < count; k++) begin
+          void'($fscanf(fd, "%d %h", position, value));
+          decoded[position] = value;
+        end
+        g.user = '{default: 0};
+        g.pad  = '0;
+        g.encode();
+        foreach (decoded[j]) g.sym[INTERLEAVES*j] = decoded[j];
+        g.predict();
+        galois_codeword = 1'b1;
+        for (int m = 0; m < RS_PARITY; m++) if (g.syn[0][m] != 0) galois_codeword = 1'b0;
+
+        if (corrected < 0 || !galois_codeword) begin
+          if (!v.rs_fail[0]) ok = 0;
+          if (corrected >= 0) unnoticed++;
+        end else begin
           foreach (decoded[j]) if (v.dec[INTERLEAVES*j] != decoded[j]) ok = 0;
           if (v.rs_fail[0]) ok = 0;
           matched++;
@@ -512,6 +543,8 @@ module tcr_rsdec_tb;
       end
     end
     $fclose(fd);
+    $display("galois vectors: %0d decoded alike, %0d galois words with nonzero syndromes", matched,
+             unnoticed);
     if (!ok || matched < 10) $display("ERROR: reference decoder differs from galois");
     return ok && matched >= 10;
   endfunction
