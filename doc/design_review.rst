@@ -60,8 +60,8 @@ covers the case, or says plainly that nothing covers it yet.
        preamble lasts 32
      - high
      - Zero-phase start, short acquisition loop, nominal preamble 512 bits
-     - ``make sync-target``, ``rate_offset``, ``half_bit_phase``. The sync
-       target is missed (99.05%), by mark errors, not by acquisition
+     - ``make sync-target`` (99.85% with the mark of SY1), ``rate_offset``,
+       ``half_bit_phase``
    * - R7
      - EDC-dependent candidates arrive 16 at once and after the lists were to
        be handed off

@@ -322,16 +322,16 @@ Measured targets
        floating-point model's SNR of BER 1e-3 measured in the run (24.21 dB,
        zone d20)
      - at least 99.5%
-     - 99.90% (1,998)
+     - 99.85% (1,997)
      - ``make sync-target``
    * - The same at the bit-exact chain's SNR of BER 1e-3 (24.11 dB)
      - not set
-     - 99.75% (1,995)
+     - 99.80% (1,996)
      - ``make sync-target``
    * - False mark matches per end bit, search windows before the mark's last
        bit, after it, and field bits 20,480 to 24,575
      - not set
-     - 0 of 545,757, 4.0e-4 and 4.5e-4
+     - 0 of 534,311, 4.0e-4 and 4.5e-4
      - ``make sync-target``
    * - SNR at BER 1e-3, bit-exact chain against the floating-point receiver,
        zone d20, 1,057,800 bits per point
@@ -342,7 +342,7 @@ Measured targets
        floating-point receiver, zone d20, loops closed, 1,057,800 bits per
        point at 23.5 to 25.0 dB, every decision equal to the twin's
      - within 0.2 dB
-     - 24.15 dB against 24.21 dB (0.06 dB better)
+     - 24.16 dB against 24.21 dB (0.05 dB better)
      - ``make ber-rtl``
    * - Error events that the EDC check detects, at BER 1e-3
      - not set
@@ -367,9 +367,12 @@ Measured targets
 
 With the former mark (0xB6CD58, two errors tolerated) the same program gave
 99.15% at 24.21 dB and 98.95% at 24.12 dB, every miss a mark decided with 5
-to 17 NRZI bits wrong. The architecture notes give the cause. The misses
-left are marks decided with 4 to 6 NRZI bits wrong: seeds 100561 and 100880
-at 24.21 dB, and these with 100228, 100955 and 101943 at 24.11 dB.
+to 17 NRZI bits wrong. The architecture notes give the cause. With the
+loop delays of the pipelined timing unit, the misses at 24.21 dB are seeds
+100561 and 100880 (no mark, 6 NRZI bits wrong) and seed 101150 (+1,708 ppm),
+whose mark is found with no bit wrong but at a wrong bit. At 24.11 dB the
+misses are seeds 100228, 100561, 100880 and 101943, each with 6 NRZI bits
+wrong.
 
 Formal proofs
 -------------
