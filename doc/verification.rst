@@ -237,8 +237,10 @@ syndrome roots, the mark's NRZ levels). No logic that runs in a cycle is
 excluded. The interpolator table (rtl/tcr_interp_pkg.sv) holds constants
 only and has no coverage point.
 
-The figures below are from ``make coverage`` with all 45 regression lines
-that are not marked ``known`` and 6 unit testbench runs, every one passing.
+The figures below are from ``make coverage`` in a run of ``.ci/run`` from a
+clean clone, with the 85 regression lines that are not marked ``known`` and 9
+unit testbench runs, every one passing. The coverage step took 214 s with
+eight jobs.
 
 .. list-table::
    :header-rows: 1
@@ -247,34 +249,35 @@ that are not marked ``known`` and 6 unit testbench runs, every one passing.
      - Lines
      - Branches
    * - tcr_itr
-     - 178 of 179 (99.4%)
-     - 198 of 212 (93.4%)
+     - 197 of 197 (100%)
+     - 204 of 218 (93.6%)
    * - tcr_eq
-     - 98 of 103 (95.1%)
+     - 109 of 114 (95.6%)
      - 100 of 102 (98.0%)
    * - tcr_det
-     - 88 of 88 (100%)
-     - 87 of 88 (98.9%)
+     - 107 of 107 (100%)
+     - 101 of 102 (99.0%)
    * - tcr_sync
-     - 46 of 46 (100%)
-     - 69 of 72 (95.8%)
+     - 45 of 45 (100%)
+     - 71 of 74 (95.9%)
    * - tcr_moddec
-     - 60 of 77 (77.9%)
-     - 57 of 58 (98.3%)
+     - 63 of 80 (78.8%)
+     - 61 of 62 (98.4%)
    * - tcr_rsdec
-     - 142 of 142 (100%)
-     - 200 of 200 (100%)
+     - 144 of 144 (100%)
+     - 198 of 198 (100%)
    * - tcr_regs
-     - 74 of 75 (98.7%)
-     - 67 of 68 (98.5%)
+     - 52 of 75 (69.3%)
+     - 81 of 82 (98.8%)
    * - Total
-     - 686 of 710 (96.6%)
-     - 778 of 800 (97.2%)
+     - 717 of 762 (94.1%)
+     - 816 of 838 (97.4%)
 
 All 50 cover points are hit. The points still missed are:
 
 - branches and case items whose statement is a ``return`` in a function
-  (below), among them the 17 case items of ``decode_word`` in tcr_moddec;
+  (below), among them the 17 case items of ``decode_word`` in tcr_moddec and
+  the 22 items of the register file's address table in tcr_regs;
 - the saturation of the equalizer's gain and DC accumulators and the lower
   tap limit, which eq_limits does not reach;
 - the integrator's upper clamp in tcr_itr_loop;
@@ -354,11 +357,11 @@ Measured targets
      - ``make test``
    * - Line coverage of the RTL, exclusions applied
      - at least 90%
-     - 96.6% (686 of 710)
+     - 94.1% (717 of 762)
      - ``make coverage``
    * - Branch coverage of the RTL, exclusions applied
      - at least 90%
-     - 97.2% (778 of 800)
+     - 97.4% (816 of 838)
      - ``make coverage``
    * - Cover points of the test plan hit
      - every point

@@ -33,7 +33,9 @@ constrained at 2,590 ps (the outermost zone's ADC clock divided by eight).
   window, timeouts, back-to-back sectors and aborts.
 - Rate-4/5 modulation decoder with the MTR constraint, a degree-3 EDC check
   per 205-bit block, and reliability-driven erasure lists of up to 40 symbols
-  per interleave.
+  per interleave. The first symbol after a failed block is a candidate too,
+  because a wrong last decision of a block turns the next block's first
+  codeword.
 - Four-way interleaved RS(860, 820) decoder over GF(2^10) correcting every
   pattern with 2e + s ≤ 40 per interleave: syndromes on the fly, erasure
   locator, Berlekamp-Massey, eight-way Chien search and Forney, read-modify-write
@@ -51,107 +53,135 @@ are `doc/architecture.rst`, the design review findings
 ## Building and testing
 
 ```
-make lint elab test mutants coverage
+make lint elab test mutants coverage formal
 ```
 
-This is the command that CI runs (`.ci/run`). `lint` runs Verilator `-Wall`
-and slang on the design, `elab` refuses latches, combinational loops and
-undriven or multiply driven nets, `test` runs the C model self-tests, the unit
-testbenches of `tcr_itr` and `tcr_rsdec` and the top-level tests of
-`dv/tests.list`, `mutants` runs the mutant table `dv/mutants.tsv`, and
-`coverage` runs the tests and unit testbenches in Verilator for line, branch
-and cover point coverage, with the exclusions and their reasons in
-`dv/coverage_exclusions.txt` (see `doc/verification.rst`).
-`make ber`, `make sync-target` and `make synth` measure the targets below.
-The tools behind each step are listed in `tools/README.rst`.
+This is the command that CI runs (`.ci/run`, which also installs the
+packages it needs and checks that the machine's tools are present).
 
-Sign-off runs outside CI:
+| Target | What it does |
+|---|---|
+| `lint` | Verilator `-Wall` and slang on the design, each waiver in `rtl/tcr_lint.vlt` with its reason |
+| `elab` | Synthesis reads the whole design and refuses latches, combinational loops and undriven or multiply driven nets |
+| `test` | C model self-tests, the galois cross-check, the unit testbenches of `tcr_itr`, its loop filter and `tcr_rsdec`, and every line of `dv/tests.list` in the simulator |
+| `mutants` | The 30 rows of `dv/mutants.tsv`, deliberate one-line test bugs, each applied to a copy and run against its test |
+| `coverage` | The tests and unit testbenches again in Verilator, with line, branch and cover point figures. Exclusions and their reasons are in `dv/coverage_exclusions.txt` |
+| `formal` | SymbiYosys proofs of `formal/*.sby` and the equivalence proof of mutant M18 |
 
-```
-make pnr lec gate-level
-```
+The targets below run outside CI. The tools behind each step are listed in
+`tools/README.rst`.
 
-`pnr` synthesizes the design and lays out the whole block, not unit by unit,
-with the stock OpenROAD flow from `syn/config.mk` and `syn/tcr_top.sdc`, at the
-ASAP7 slow (WC) and fast (BC) corners. `scripts/pnr_report.py` then reads the
-flow's reports and fails on negative slack, a router DRC violation or an
-unrouted net. `lec` proves the routed netlist of the last `pnr` equal to
-the RTL, with the SRAM macros compared at their pins. `gate-level` runs
-`single_sector` on the synthesized netlist from X and requires every control
-output to be known once reset ends.
+| Target | What it does |
+|---|---|
+| `make ber` | BER against SNR of the bit-exact detector chain and the floating-point receiver in the C model, with the error-event table |
+| `make ber-rtl` | The same measurement on the design, at four SNR points of 10^6 data bits each, with every decision compared with the twin |
+| `make sync-target` | 2,000 preambles through the twin at the SNR of BER 1e-3 computed in the same run |
+| `make synth` | Synthesis at the ASAP7 slow corner, with slack and depth per unit |
+| `make pnr` | Synthesis and layout of the whole block with the stock OpenROAD flow, from `syn/config.mk` and `syn/tcr_top.sdc`, at the slow (WC) and fast (BC) corners. `scripts/pnr_report.py` fails on negative slack, a router DRC violation, an unrouted net or a missing report |
+| `make lec` | Equivalence of the routed netlist of the last `make pnr` with the RTL, the SRAM macros compared at their pins |
+| `make gate-level` | `single_sector` on the synthesized netlist from X, with every control output required to be known once reset ends |
 
 ## Measured results
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
 | First beat after the last bit's last-tap ADC cycle | fixed, at most 1,500 | 1,344 in every test | `make test` |
-| Sync at the exact bit, 2,000 preambles, random phase, ±2,000 ppm, SNR of BER 1e-3 measured in the run (24.21 dB floating-point model) | at least 99.5% | 99.90% (1,998) | `make sync-target` |
-| The same at the bit-exact chain's SNR of BER 1e-3 (24.11 dB) | none set | 99.75% (1,995) | `make sync-target` |
-| False mark matches per end bit: search windows before the mark, data field | none set | 0 of 545,757; 4.5e-4 | `make sync-target` |
-| SNR at BER 1e-3, bit-exact detector against the floating-point model | within 0.2 dB | 24.11 dB against 24.21 dB | `make ber` |
+| Sync at the exact bit, 2,000 preambles, random phase, ±2,000 ppm, at the floating-point model's SNR of BER 1e-3 (24.21 dB, measured in the run) | at least 99.5% | 99.85% (1,997) | `make sync-target` |
+| The same at the bit-exact chain's SNR of BER 1e-3 (24.11 dB) | none set | 99.80% (1,996) | `make sync-target` |
+| False mark matches per window end bit, before the mark and after it | none set | 0 of 534,311 and 4.0e-4 | `make sync-target` |
+| SNR at BER 1e-3 of the design against the floating-point model, 1,057,800 data bits a point, twin equal in every decision | within 0.2 dB | 24.16 dB against 24.21 dB | `make ber-rtl` |
+| SNR at BER 1e-3 of the bit-exact model chain against the floating-point model | within 0.2 dB | 24.11 dB against 24.21 dB | `make ber` |
 | Eight back-to-back sectors with 64-bit gaps, errors and erasures | full rate | 8 of 8 delivered, each first beat at L, no overrun | `make test` (`full_rate_b2b`) |
-| Setup slack at 2,590 ps, ASAP7 slow corner, by the synthesis tool's layout estimate | at least 0 | +16 ps | `make synth` |
-| Setup slack at 2,590 ps, netlist timing with an ideal clock, before layout repair | at least 0 | -318 ps (`u_itr`), missed | `make synth` |
-| Cells and registers of the full design, macros as black boxes | none set | 257,336 cells, 33,079 registers | `make synth` |
-| Setup slack at 2,590 ps after routing, WC / BC | at least 0 | +183.5 ps / +927.9 ps | `make pnr` |
-| Hold slack after routing, WC / BC | at least 0 | +44.6 ps / +20.5 ps | `make pnr` |
-| Setup and hold slack of the reset `rst_n` after routing, WC / BC | at least 0 | setup +294.1 / +962.0 ps, hold +225.3 / +105.6 ps | `make pnr` |
+| Setup slack at 2,590 ps, netlist with an ideal clock, before layout repair | at least 0 | -139 ps in `u_itr` (loop integrator, 49 levels), every other unit +116 ps or more, missed | `make synth` |
+| Setup slack by the synthesis tool's layout estimate | at least 0 | +17 ps | `make synth` |
+| Cells, registers and area of the full design, macros as black boxes | none set | 277,342 cells, 37,544 registers, 43,959 µm² | `make synth` |
+| Setup slack after routing at 2,590 ps, WC / BC | at least 0 | +250.3 ps / +947.7 ps | `make pnr` |
+| Hold slack after routing, WC / BC | at least 0 | +38.8 ps / +20.1 ps | `make pnr` |
+| Setup and hold slack of the reset `rst_n` after routing, WC / BC | at least 0 | setup +313.4 / +996.3 ps, hold +343.9 / +173.5 ps | `make pnr` |
 | Router DRC violations and unrouted nets | 0 | 0 and 0 | `make pnr` |
-| Area, core utilization and cells without fill and taps | none set | 44,082 µm², 53%, 285,355 cells | `make pnr` |
-| Run time of `make pnr`, 5 threads on a shared machine | none set | 30 min, of which 23 min layout | `make pnr` |
-| Routed netlist against the RTL, macros compared at their pins | equivalent | equivalent (exit 0), 140 outputs and 808 macro pins compared with registers free, 9 min | `make lec` |
+| Area, core utilization and cells without fill, whole block | none set | 46,418 µm², 53%, 303,619 cells | `make pnr` |
+| Layout run time, whole block, 5 threads | none set | 8.2 min of layout steps after synthesis | `make pnr` |
+| Routed netlist against the RTL, SRAM macros compared at their pins | equivalent | equivalent (exit 0), 5 min | `make lec` |
 | `single_sector` on the synthesized netlist, started from X | passes | passes | `make gate-level` |
-| Control outputs known once reset ends, netlist started from X | all known | `sts_*` unknown until the first beat, missed | `make gate-level` |
-| One-line RTL mutants killed | 30, at most two waived | 28 killed, 2 waived | `make mutants` |
-| Line coverage of the RTL, exclusions applied | at least 90% | 96.6% (686 of 710) | `make coverage` |
-| Branch coverage of the RTL, exclusions applied | at least 90% | 97.2% (778 of 800) | `make coverage` |
+| Control outputs known once reset ends, netlist started from X | all known | all known | `make gate-level` |
+| One-line RTL mutants | 30, at most two waived | 28 killed, M18 proved equivalent, M19 waived | `make mutants`, `make formal` |
+| Line coverage of the RTL, exclusions applied | at least 90% | 94.1% (717 of 762) | `make coverage` |
+| Branch coverage of the RTL, exclusions applied | at least 90% | 97.4% (816 of 838) | `make coverage` |
 | Cover points of the test plan | every point hit | 50 of 50 | `make coverage` |
+| Run time of `.ci/run` from a clean clone, 8 cores | at most 30 min | 11 min 15 s | `.ci/run` |
+| Formal proofs | every proof passes | 7 of 7, six unbounded and one bounded at depth 24 | `make formal` |
 
 ## Known issues
 
-- Timing missed by netlist timing before placement: worst slack -318 ps in
-  `u_itr` (acquisition to loop integrator), -174 ps in `u_det`, -48 ps in
-  `u_sync` and -42 ps in `u_eq`. Two rounds of RTL restructuring fixed the paths named at the time
-  (sync field end, CRC update, acquisition, equalizer gain), but synthesis
-  spends the freed time on area and other paths fall below zero. A synthesis
-  margin is not set up yet. The layout's timing repair closes these paths,
-  and the routed block meets 2,590 ps at both corners.
-- `make gate-level` fails: `sts_fail`, `sts_corrected`, `sts_erasures`,
-  `sts_seq` and `sts_overrun_before` stay unknown from the end of reset until
-  the first beat of the first sector, because `tcr_rsdec_out` loads them
-  without a reset. The interface specification leaves them undefined while
-  `m_axis_tvalid` is low, but sign-off requires every control output to be
-  known after reset. The other control outputs are known from the first cycle
-  after reset.
-- `counter_races` seed 3 fails: with a commit completing in the read start's
-  snapshot request cycle, the first sector reports 10 erasures where the model
-  predicts 12, so either the commit reached that snapshot or the loops differ.
-- Mutants M18 and M19 are waived as equivalent (an extra loop iteration that
-  writes past an array's end); neither was proved by a tool.
-
-- A search window that runs past a missed mark into the data field frames
-  the sector late in about 9% of such reads, because coded data matches the
-  mark with a probability of 4.5e-4 per end bit. The last sector of a read
-  is then aborted rather than timed out, and no test covers the case yet.
+- Netlist timing before layout misses 2,590 ps in `u_itr` by 139 ps, on the
+  timing loop's integrator and its clamp, which must update in one clock.
+  Two rounds of pipelining closed every other unit (the worst is now +116 ps)
+  and the routed block meets the clock at both corners, but synthesis builds
+  the integrator's 36-bit clamp sums as ripple carries and merged the split
+  versions back. No synthesis margin is set.
+- `fail_noise_burst` seed 3 fails (listed as known, seeds 4, 5 and 8 fail
+  too). A long noise burst drives the timing loop's integrator to about
+  -3,000 ppm, the sector is flagged, and the next sector under the same gate
+  fails or finds no mark, because a back-to-back acquisition uses no integral
+  term. Design and twin agree, so the cause is the specified loop.
+- One of the 2,000 sync-target reads at 24.21 dB (seed 101150, +1,708 ppm)
+  finds its mark with no bit wrong but at a wrong bit. Its cause has not been
+  traced.
+- After a missed mark, about 9% of reads frame the sector late on a match in
+  the data field (4.0e-4 per end bit). The last sector of a read is then
+  aborted rather than timed out. No test makes a mark miss and then frame in
+  the data.
 - The first 256 data bits after the mark are decided about 50% worse than
-  the middle of the field, because the timing loop coasts from the end of
-  acquisition until tracking's first correction (architecture notes). The
-  fix lies in the timing unit.
-- `loop_after_timeout` fails: after a timeout with tracking running,
-  `LOOP_FREQ` reads 0x01014738 where the model expects 0x0101472A, so the
-  timing errors still due at the read's end are handled differently.
-- The ADC word at which a freeze of the equalizer loops written during a read
-  takes hold is not specified; only freezes set between reads are checked.
+  the middle of the field (1.8e-3 against 1.0e-3 at 24.11 dB), because the
+  timing loop coasts from the end of acquisition to tracking's first
+  correction (architecture notes).
+- A random gap that breaks the MTR rule right after a field can turn the
+  decisions of the field's last bits, which carry block 214's parity word.
+  The block then fails its check with its data intact.
+- A wrong last decision of the sync mark is marked as an erasure only through
+  `thr_low`, because no EDC check covers it. Boundary candidates after a
+  failed block always fall in interleave 0.
 - The EDC check misses about 4% of the detector's error events at BER 1e-3,
   for example four errors spaced three bits apart.
-- Erasure list contents are compared with the model only through the status
-  and the corrected data, not entry by entry at the decoder.
-- Coverage and formal proofs are not run yet.
-- `tcr_moddec` reaches 77.9% of its lines in `make coverage`, because
-  Verilator counts no hit on a branch or case item whose statement is a
-  `return` in a function (the 17 items of `decode_word`, and some clamp
-  branches elsewhere). The points stay in the figures as missed.
-- Coverage misses the saturation of the equalizer's gain and DC
-  accumulators, the integrator's upper clamp, a zone error reaching sync in
-  ACQUIRE and a read ending in DATA. `doc/verification.rst` lists them.
-- Formal proofs and layout are not run yet.
+- Line coverage of `tcr_regs` is 69.3% and of `tcr_moddec` 78.8%, because
+  Verilator 5.052 counts no hit on a function's case item whose statement is
+  a `return` (the address table of the register file, the 17 items of
+  `decode_word`). We keep them in the figures as missed. Coverage also
+  misses the saturation of the equalizer's gain and DC accumulators, the
+  integrator's upper clamp, a zone error reaching sync in ACQUIRE and a read
+  ending in DATA (`doc/verification.rst`).
+- Mutant M19 is waived as equivalent (an extra loop iteration that writes past
+  an array's end). Yosys equivalence checking left 79 of 3,052 points
+  unproven and eqy did not finish in 20 minutes.
+- The APB access bound is proved only with snapshot requests at least 128
+  cycles apart, while read starts can come 10 cycles apart. The erasure list
+  proof is bounded at 24 cycles with lists of up to five entries.
+- Erasure lists of sectors dropped by an overrun are not compared with the
+  model, and candidate scores are seen only through the lists they produce.
+- `sync_replay` and `sync_preambles` read at typed SNRs (24.06 and 24.21 dB),
+  because the testbench cannot measure the SNR of BER 1e-3 itself.
+  `ber_point` reports missed marks but does not fail on them.
+- `make ber` runs the twin's detector with fixed timing and equalizer taps,
+  while `make ber-rtl` runs the design with its loops closed, so the two
+  design figures measure different chains.
+- With ω just below 8/7 and a read half a bit off the bit centres, the
+  zero-phase jump is cut at the upper step clamp and outlasts the preamble,
+  so the sector times out. Zones run near ω = 1.005.
+- Netlist slack of one unit moves by up to about 250 ps between synthesis
+  runs with no change to that unit, so a single run's margin is no
+  guarantee.
+- The gate-level run uses cell models without their timing. The fake SRAM
+  macros have one Liberty view, which both corners use, so their arcs at BC
+  are no fast-corner figures. Hold at BC has 20.1 ps of margin.
+- The equivalence check pairs registers freely, not one to one, and checks
+  the routed netlist of the last `make pnr`.
+- A read-only review of `tcr_itr`, `tcr_eq`, `tcr_sync` and `tcr_moddec`
+  found no functional fault but missing assertions on the equalizer's result
+  queue, the tracking queue and the alignment mask, duplicated registers, and
+  widths defined in several files. They are not fixed yet. The specification
+  does not say which snapshot gives `track_delay` to a back-to-back sector
+  (the design keeps the read start's) or what `SYNC_ACQ_LIMIT` 0 means (the
+  design takes one bit).
+- Not built: the iterative soft decoder for the retry path, the servo
+  demodulator and the two-reader combiner, which the requirements name as the
+  next blocks.
