@@ -156,6 +156,10 @@ The targets below run outside CI. The tools behind each step are listed in
 - The APB access bound is proved only with snapshot requests at least 128
   cycles apart, while read starts can come 10 cycles apart. The erasure list
   proof is bounded at 24 cycles with lists of up to five entries.
+- The slot and decode-schedule proofs connect `tcr_rsdec_ctrl`, `_fill`,
+  `_out` and `_crc` in their own harnesses, with the RAMs and the correction
+  data path cut, so a change to the wiring inside `tcr_rsdec` is not seen by
+  them. The concurrent copies in the bound checker run on the real wiring.
 - Erasure lists of sectors dropped by an overrun are not compared with the
   model, and candidate scores are seen only through the lists they produce.
 - `sync_replay` and `sync_preambles` read at typed SNRs (24.06 and 24.21 dB),
