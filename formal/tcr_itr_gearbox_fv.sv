@@ -15,7 +15,6 @@ module tcr_itr_gearbox_fv
     input logic [          LANES-1:0][SAMPLE_W-1:0] filler
 );
 
-  localparam int unsigned COUNT_W = $clog2(LANES + 1);
 
   // Bit indices are kept modulo 16, which exceeds the 15 bits that can be in
   // flight between the lane outputs and an output word.
@@ -43,10 +42,10 @@ module tcr_itr_gearbox_fv
   end
 
   // GROUP STAGE
-  logic               group_valid;
-  logic [COUNT_W-1:0] group_count;
-  logic               group_gate;
-  logic               group_final;
+  logic                    group_valid;
+  logic [LANE_COUNT_W-1:0] group_count;
+  logic                    group_gate;
+  logic                    group_final;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -108,9 +107,9 @@ module tcr_itr_gearbox_fv
     if (next_valid) begin
       assume (streaming_q || (armed_q && !clear && since_clear_q == QUIET));
       if (streaming_q) begin
-        assume (next_count == COUNT_W'(LANES - 1) || next_count == COUNT_W'(LANES));
+        assume (next_count == LANE_COUNT_W'(LANES - 1) || next_count == LANE_COUNT_W'(LANES));
       end else begin
-        assume (next_count == COUNT_W'(LANES / 2 - 1) || next_count == COUNT_W'(LANES / 2));
+        assume (next_count == LANE_COUNT_W'(LANES / 2 - 1) || next_count == LANE_COUNT_W'(LANES / 2));
       end
     end
   end
@@ -121,7 +120,7 @@ module tcr_itr_gearbox_fv
   // filler.
   index_t next_index_q;
   logic [PLAN_DELAY-1:0] line_valid_q;
-  logic [PLAN_DELAY-1:0][COUNT_W-1:0] line_count_q;
+  logic [PLAN_DELAY-1:0][LANE_COUNT_W-1:0] line_count_q;
   index_t [PLAN_DELAY-1:0] line_base_q;
   logic [PLAN_DELAY-1:0] line_final_q;
   logic [PLAN_DELAY-1:0] line_first_q;
@@ -164,7 +163,7 @@ module tcr_itr_gearbox_fv
 
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
-      if (COUNT_W'(i) < line_count_q[PLAN_DELAY-1]) begin
+      if (LANE_COUNT_W'(i) < line_count_q[PLAN_DELAY-1]) begin
         sample[i] = tag(line_base_q[PLAN_DELAY-1], i);
       end else begin
         sample[i] = filler[i];

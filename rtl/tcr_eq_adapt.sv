@@ -45,14 +45,12 @@ module tcr_eq_adapt
   localparam int unsigned SLOT_W = $clog2(WORD_SLOTS);
   localparam int unsigned FIFO_DEPTH = 16;
   localparam int unsigned PTR_W = $clog2(FIFO_DEPTH);
-  localparam int unsigned TAG_W = 8;
   localparam int unsigned SPAN = RESP_TAPS - 1;  // earlier decisions in an expected sample
   localparam int unsigned HISTORY = LANES + SPAN;
   localparam int unsigned Y_SPAN = 2 * LANES + 1;  // signs of bits 8w - 9 to 8w + 7
   localparam int unsigned EXPECT_W = RESP_W + 3;
   localparam int unsigned ERROR_W = EXPECT_W + 1;
   localparam int unsigned PRODUCT_W = EQ_W + EXPECT_W;
-  localparam int unsigned TRACK_W = EQ_W + RESP_W + 6;
   localparam int unsigned LANE_SHIFT = $clog2(LANES);
 
   typedef logic signed [EXPECT_W-1:0] expect_t;
@@ -234,15 +232,15 @@ module tcr_eq_adapt
   end
 
   // STAGE A: WORD, EXPECTED SAMPLES AND FLAGS
-  logic                     a_valid;
-  logic        [ TAG_W-1:0] a_tag;
-  logic                     a_ready;
-  logic                     a_lms;
-  logic                     a_track;
-  logic signed [  EQ_W-1:0] a_z       [LANES+1];  // a_z[0] is the bit before the word
-  expect_t                  a_expected[LANES+1];
-  sign_t                    a_ysign   [ Y_SPAN];  // a_ysign[j] is bit 8w - 9 + j
-  logic        [SLOT_W-1:0] slot;
+  logic                        a_valid;
+  logic        [TED_TAG_W-1:0] a_tag;
+  logic                        a_ready;
+  logic                        a_lms;
+  logic                        a_track;
+  logic signed [     EQ_W-1:0] a_z       [LANES+1];  // a_z[0] is the bit before the word
+  expect_t                     a_expected[LANES+1];
+  sign_t                       a_ysign   [ Y_SPAN];  // a_ysign[j] is bit 8w - 9 + j
+  logic        [   SLOT_W-1:0] slot;
 
   assign slot = det_index[SLOT_W-1:0];
 
@@ -263,7 +261,7 @@ module tcr_eq_adapt
     end else begin
       a_valid <= det.valid;
       if (det.valid) begin
-        a_tag <= TAG_W'(det_index);
+        a_tag <= TED_TAG_W'(det_index);
         a_ready <= det.ready && last_ready_q && !det.read_start;
         a_lms <= field_known_q && det_index >= lms_first_q && det_index <= lms_last_q;
         a_track <= track_known_q && det_index >= track_word_q
@@ -284,18 +282,18 @@ module tcr_eq_adapt
   end
 
   // STAGE B: ERRORS AND PHASE PRODUCTS
-  error_t               error   [ LANES];
-  logic                 b_valid;
-  logic     [TAG_W-1:0] b_tag;
-  logic                 b_ready;
-  logic                 b_lms;
-  logic                 b_track;
-  error_t               b_error [ LANES];
-  sign_t                b_sign  [ LANES];  // sign of each error
-  gain_t                b_gain  [ LANES];  // error times the sign of its expected sample
-  sign_t                b_ysign [Y_SPAN];
-  product_t             b_late  [ LANES];  // z(k) times expected z(k-1)
-  product_t             b_early [ LANES];  // z(k-1) times expected z(k)
+  error_t                   error   [ LANES];
+  logic                     b_valid;
+  logic     [TED_TAG_W-1:0] b_tag;
+  logic                     b_ready;
+  logic                     b_lms;
+  logic                     b_track;
+  error_t                   b_error [ LANES];
+  sign_t                    b_sign  [ LANES];  // sign of each error
+  gain_t                    b_gain  [ LANES];  // error times the sign of its expected sample
+  sign_t                    b_ysign [Y_SPAN];
+  product_t                 b_late  [ LANES];  // z(k) times expected z(k-1)
+  product_t                 b_early [ LANES];  // z(k-1) times expected z(k)
 
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
@@ -347,7 +345,7 @@ module tcr_eq_adapt
 
   // STAGE C: SUMS OVER THE WORD
   typedef struct packed {
-    logic [TAG_W-1:0]                   tag;
+    logic [TED_TAG_W-1:0]               tag;
     logic                               ready;
     logic                               lms;
     logic signed [LEVEL_SUM_W-1:0]      gain;
@@ -355,10 +353,10 @@ module tcr_eq_adapt
     logic [EQ_TAPS-1:0][SIGN_SUM_W-1:0] lms_sum;
   } result_t;
 
-  logic signed [TRACK_W-1:0] track_sum;
-  result_t                   result;
-  logic                      c_valid;
-  result_t                   c_result;
+  logic signed [TED_ERROR_W-1:0] track_sum;
+  result_t                       result;
+  logic                          c_valid;
+  result_t                       c_result;
 
   always_comb begin
     logic signed [SIGN_SUM_W-1:0] lms_sum;
@@ -369,7 +367,7 @@ module tcr_eq_adapt
     result.gain  = '0;
     result.dc    = '0;
     for (int i = 0; i < LANES; i++) begin
-      track_sum = track_sum + TRACK_W'(b_late[i]) - TRACK_W'(b_early[i]);
+      track_sum = track_sum + TED_ERROR_W'(b_late[i]) - TED_ERROR_W'(b_early[i]);
       result.dc = result.dc + LEVEL_SUM_W'(b_error[i]);
     end
     for (int i = 0; i < LANES; i++) begin
@@ -414,7 +412,7 @@ module tcr_eq_adapt
   // Results of words after the read's last word minus the lag never fall due.
   assign push     = c_valid && !ended_q;
   assign due_word = in_index - WORD_IDX_W'(ADAPT_LAG);
-  assign pop      = in_valid && !in_read_start && fill_q != '0 && head.tag == TAG_W'(due_word);
+  assign pop      = in_valid && !in_read_start && fill_q != '0 && head.tag == TED_TAG_W'(due_word);
 
   // Results of the previous read are dropped at word 0; its last detector words
   // have left the pipeline long before.

@@ -15,16 +15,10 @@ module tcr_itr
           tcr_adapt_if.itr                        adapt
 );
 
-  localparam int unsigned COUNT_W = $clog2(LANES + 1);
-  localparam int unsigned BASE_W = $clog2(LANES);
-  localparam int unsigned PHASE_W = $clog2(PHASES);
   localparam int unsigned START_W = $clog2(ITR_START_DELAY + 1);
   localparam int unsigned FALL_W = $clog2(FLUSH_CYCLES + 1);
   localparam int unsigned LANE_SHIFT = $clog2(LANES);
-  localparam int unsigned POS_W = 5 + NCO_FRAC_W;
   localparam int unsigned STEPS = LANES + 1;
-  localparam int unsigned PROP_W = NCO_FRAC_W;
-  localparam int unsigned DELTA_W = NCO_FRAC_W + 19;
 
   // The snapshot is read one cycle after its latest ready cycle, and the NCO
   // needs one more cycle for the omega multiples before the first ADC word.
@@ -56,13 +50,13 @@ module tcr_itr
 
   logic                                         nco_load;
   logic                                         nco_advance;
-  logic        [     COUNT_W-1:0]               nco_count;
-  logic        [       LANES-1:0][  BASE_W-1:0] nco_tap_base;
+  logic        [LANE_COUNT_W-1:0]               nco_count;
+  logic        [       LANES-1:0][  LANE_W-1:0] nco_tap_base;
   logic        [       LANES-1:0][ PHASE_W-1:0] nco_phase;
   logic                                         nco_final;
 
   logic                                         group_valid_q;
-  logic        [     COUNT_W-1:0]               group_count_q;
+  logic        [LANE_COUNT_W-1:0]               group_count_q;
   logic                                         group_gate_q;
   logic                                         group_final_q;
 
@@ -71,7 +65,7 @@ module tcr_itr
   logic        [     2*LANES-1:0][   ADC_W-1:0] window;
   logic        [       LANES-1:0][SAMPLE_W-1:0] lane_sample;
 
-  logic signed [       POS_W-1:0]               step_mult          [STEPS];
+  logic signed [   NCO_POS_W-1:0]               step_mult          [STEPS];
   logic        [     OMEGA_W-1:0]               kick;
   logic        [     OMEGA_W-1:0]               freq;
   logic        [     OMEGA_W-1:0]               omega_q;
@@ -93,8 +87,8 @@ module tcr_itr
   logic                                         acq_enable;
   logic                                         acq_valid;
   logic                                         acq_stop;
-  logic signed [      PROP_W-1:0]               acq_prop;
-  logic signed [     DELTA_W-1:0]               acq_delta;
+  logic signed [ LOOP_PROP_W-1:0]               acq_prop;
+  logic signed [LOOP_DELTA_W-1:0]               acq_delta;
   logic        [  WORD_IDX_W-1:0]               out_word_q;
   logic        [  WORD_IDX_W-1:0]               out_index;
   logic                                         detect;

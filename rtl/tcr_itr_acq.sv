@@ -1,22 +1,15 @@
 // Acquisition phase detector on each ADC word's bits against the 2T pattern.
 module tcr_itr_acq
   import tcr_pkg::*;
-#(
-    localparam int unsigned COUNT_W  = $clog2(LANES + 1),
-    localparam int unsigned BASE_W   = $clog2(LANES),
-    localparam int unsigned PHASE_W  = $clog2(PHASES),
-    localparam int unsigned PROP_W   = NCO_FRAC_W,
-    localparam int unsigned INT_FRAC = NCO_FRAC_W + 16,
-    localparam int unsigned DELTA_W  = INT_FRAC + 3
-) (
+(
     input logic clk,
     input logic rst_n,
     // group in the NCO
     input logic group_valid,
-    input logic [COUNT_W-1:0] group_count,
+    input logic [LANE_COUNT_W-1:0] group_count,
     input logic [1:0] group_first,  // first bit index mod 4
     input logic group_enable,
-    input logic [LANES-1:0][BASE_W-1:0] tap_base,
+    input logic [LANES-1:0][LANE_W-1:0] tap_base,
     input logic [LANES-1:0][PHASE_W-1:0] phase,
     // ADC window one cycle later, as the lanes see it
     input logic [2*LANES-1:0][ADC_W-1:0] window,
@@ -26,32 +19,31 @@ module tcr_itr_acq
     // error of the group, used four ADC words after it
     output logic acq_stop,  // a group broke the 2T pattern
     output logic acq_valid,
-    output logic signed [PROP_W-1:0] acq_prop,
-    output logic signed [DELTA_W-1:0] acq_delta
+    output logic signed [LOOP_PROP_W-1:0] acq_prop,
+    output logic signed [LOOP_DELTA_W-1:0] acq_delta
 );
 
   localparam int unsigned WINDOW_IDX_W = $clog2(2 * LANES);
   localparam int unsigned COS_W = 9;  // 256 is one
   localparam int unsigned QUARTER_W = ADC_W + COS_W + 1;  // 1/256 ADC LSB
   localparam int unsigned ERROR_W = QUARTER_W + $clog2(LANES);
-  localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned PROP_SHIFT = 12;
   localparam int unsigned DELTA_SHIFT = 20;
-  localparam logic signed [PROP_W-1:0] PROP_LIMIT = PROP_W'(1) <<< (NCO_FRAC_W - 2);
+  localparam logic signed [LOOP_PROP_W-1:0] PROP_LIMIT = LOOP_PROP_W'(1) <<< (NCO_FRAC_W - 2);
 
   typedef logic signed [QUARTER_W-1:0] quarter_t;
   typedef logic signed [ERROR_W-1:0] error_t;
 
   typedef struct packed {
-    logic               valid;
-    logic               enable;
-    logic [COUNT_W-1:0] count;
-    logic [1:0]         first;
+    logic                    valid;
+    logic                    enable;
+    logic [LANE_COUNT_W-1:0] count;
+    logic [1:0]              first;
   } group_t;
 
   // POSITION
   group_t              s1_group;
-  logic   [BASE_W-1:0] s1_base  [LANES];
+  logic   [LANE_W-1:0] s1_base  [LANES];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -160,7 +152,7 @@ module tcr_itr_acq
 
   logic s2_valid;
   logic s2_enable;
-  logic [COUNT_W-1:0] s2_count;
+  logic [LANE_COUNT_W-1:0] s2_count;
   quarter_t s2_value[LANES];
   logic [1:0] s2_phase[LANES];  // pattern phase of each lane's bit
   logic [LANES-1:0] s2_used;  // lanes that hold a bit of the group
@@ -176,7 +168,7 @@ module tcr_itr_acq
       s2_enable <= s1_group.enable;
       s2_count  <= s1_group.count;
       for (int j = 0; j < LANES; j++) begin
-        s2_used[j] <= COUNT_W'(j) < s1_group.count;
+        s2_used[j] <= LANE_COUNT_W'(j) < s1_group.count;
       end
     end
   end
@@ -249,7 +241,7 @@ module tcr_itr_acq
   always_comb begin
     logic [1:0] lane_phase;
     for (int j = 0; j < LANES; j++) begin
-      lane_used[j] = COUNT_W'(j) < s1_group.count;
+      lane_used[j] = LANE_COUNT_W'(j) < s1_group.count;
     end
     next_used = lane_used >> 1;
 
@@ -325,23 +317,23 @@ module tcr_itr_acq
   // LOOP TERMS
   // Saturating the proportional term at a quarter sample changes no result,
   // because the step is clamped to a narrower range.
-  function automatic logic signed [PROP_W-1:0] to_prop(input error_t value,
-                                                       input logic [LOOP_SHIFT_W-1:0] shift);
+  function automatic logic signed [LOOP_PROP_W-1:0] to_prop(input error_t value,
+                                                            input logic [LOOP_SHIFT_W-1:0] shift);
     logic signed [ERROR_W+PROP_SHIFT-1:0] shifted;
     if (shift == '0) return '0;
     shifted = (ERROR_W + PROP_SHIFT)'(value) <<< PROP_SHIFT;
     shifted = shifted >>> shift;
     if (shifted > (ERROR_W + PROP_SHIFT)'(PROP_LIMIT)) return PROP_LIMIT;
     if (shifted < -(ERROR_W + PROP_SHIFT)'(PROP_LIMIT)) return -PROP_LIMIT;
-    return PROP_W'(shifted);
+    return LOOP_PROP_W'(shifted);
   endfunction
 
-  function automatic logic signed [DELTA_W-1:0] to_delta(input error_t value,
-                                                         input logic [LOOP_SHIFT_W-1:0] shift);
+  function automatic logic signed [LOOP_DELTA_W-1:0] to_delta(input error_t value,
+                                                              input logic [LOOP_SHIFT_W-1:0] shift);
     logic signed [ERROR_W+DELTA_SHIFT-1:0] shifted;
     if (shift == '0) return '0;
     shifted = (ERROR_W + DELTA_SHIFT)'(value) <<< DELTA_SHIFT;
-    return DELTA_W'(shifted >>> shift);
+    return LOOP_DELTA_W'(shifted >>> shift);
   endfunction
 
   always_ff @(posedge clk) begin

@@ -2,34 +2,33 @@
 module tcr_itr_gearbox
   import tcr_pkg::*;
 #(
-    parameter  int unsigned PLAN_DELAY = 4,                 // plan stage to lane outputs
-    localparam int unsigned COUNT_W    = $clog2(LANES + 1)
+    parameter int unsigned PLAN_DELAY = 4  // plan stage to lane outputs
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                clear,             // read start
+    input logic clk,
+    input logic rst_n,
+    input logic clear,  // read start
     // group of the last ADC word, one cycle after the NCO
-    input  logic                                group_valid,
-    input  logic [   COUNT_W-1:0]               group_count,
-    input  logic                                group_gate,
-    input  logic                                group_final,
+    input logic group_valid,
+    input logic [LANE_COUNT_W-1:0] group_count,
+    input logic group_gate,
+    input logic group_final,
     // group in the NCO now
-    input  logic                                next_valid,
-    input  logic [   COUNT_W-1:0]               next_count,
-    input  logic                                next_final,
+    input logic next_valid,
+    input logic [LANE_COUNT_W-1:0] next_count,
+    input logic next_final,
     // word plan
-    input  logic                                sector_mark,       // planned word starts a sector
-    output logic [WORD_IDX_W-1:0]               word_index,        // index of the next planned word
-    output logic                                word_planned,
+    input logic sector_mark,  // planned word starts a sector
+    output logic [WORD_IDX_W-1:0] word_index,  // index of the next planned word
+    output logic word_planned,
     // lane outputs of the planned group
-    input  logic [     LANES-1:0][SAMPLE_W-1:0] sample,
+    input logic [LANES-1:0][SAMPLE_W-1:0] sample,
     // output word
-    output logic                                out_valid,
-    output logic [     LANES-1:0][SAMPLE_W-1:0] out_sample,
-    output logic [     LANES-1:0]               out_gate,
-    output logic                                out_read_start,
-    output logic                                out_sector_start,
-    output logic                                out_read_end
+    output logic out_valid,
+    output logic [LANES-1:0][SAMPLE_W-1:0] out_sample,
+    output logic [LANES-1:0] out_gate,
+    output logic out_read_start,
+    output logic out_sector_start,
+    output logic out_read_end
 );
 
   localparam int unsigned LEFT_W = $clog2(LANES);
@@ -45,27 +44,27 @@ module tcr_itr_gearbox
     logic              read_end;
   } plan_t;
 
-  logic  [ LEFT_W-1:0]               left_count_q;
-  logic  [COUNT_W-1:0]               total;
-  logic  [COUNT_W-1:0]               next_total;
-  logic                              emit;
-  logic                              next_emit;
-  plan_t                             plan;
-  plan_t                             plan_q       [PLAN_DELAY];
-  plan_t                             pack;
-  logic  [SHIFT_W-1:0]               shift;
-  logic  [  LANES-2:0][SAMPLE_W-1:0] left_q;
-  logic                              left_gate_q;
-  logic  [  LANES-1:0][SAMPLE_W-1:0] word;
-  logic  [  LANES-1:0]               word_gate;
+  logic  [      LEFT_W-1:0]               left_count_q;
+  logic  [LANE_COUNT_W-1:0]               total;
+  logic  [LANE_COUNT_W-1:0]               next_total;
+  logic                                   emit;
+  logic                                   next_emit;
+  plan_t                                  plan;
+  plan_t                                  plan_q       [PLAN_DELAY];
+  plan_t                                  pack;
+  logic  [     SHIFT_W-1:0]               shift;
+  logic  [       LANES-2:0][SAMPLE_W-1:0] left_q;
+  logic                                   left_gate_q;
+  logic  [       LANES-1:0][SAMPLE_W-1:0] word;
+  logic  [       LANES-1:0]               word_gate;
 
   // WORD PLAN
   // A final group that fills no word ends the read on the word before it, so the
   // plan looks at the group in the NCO.
-  assign total      = COUNT_W'(left_count_q) + group_count;
-  assign emit       = group_valid & total[COUNT_W-1];
-  assign next_total = COUNT_W'(total[LEFT_W-1:0]) + next_count;
-  assign next_emit  = next_total[COUNT_W-1];
+  assign total      = LANE_COUNT_W'(left_count_q) + group_count;
+  assign emit       = group_valid & total[LANE_COUNT_W-1];
+  assign next_total = LANE_COUNT_W'(total[LEFT_W-1:0]) + next_count;
+  assign next_emit  = next_total[LANE_COUNT_W-1];
 
   always_comb begin
     plan              = '0;

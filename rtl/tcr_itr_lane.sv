@@ -1,12 +1,9 @@
 // One lane of the polyphase interpolator, an 8-tap multiply-accumulate in four stages.
 module tcr_itr_lane
   import tcr_pkg::*;
-#(
-    localparam int unsigned BASE_W  = $clog2(LANES),
-    localparam int unsigned PHASE_W = $clog2(PHASES)
-) (
+(
     input  logic                           clk,
-    input  logic [  BASE_W-1:0]            tap_base,
+    input  logic [  LANE_W-1:0]            tap_base,
     input  logic [ PHASE_W-1:0]            phase,
     input  logic [ 2*LANES-1:0][ADC_W-1:0] window,    // previous and current ADC word
     output logic [SAMPLE_W-1:0]            sample
@@ -24,7 +21,7 @@ module tcr_itr_lane
   localparam logic signed [SCALED_W-1:0] SAMPLE_MAX = SCALED_W'((1 << (SAMPLE_W - 1)) - 1);
   localparam logic signed [SCALED_W-1:0] SAMPLE_MIN = -SAMPLE_MAX - SCALED_W'(1);
 
-  logic        [       BASE_W-1:0] base_q;
+  logic        [       LANE_W-1:0] base_q;
   logic        [      PHASE_W-1:0] phase_q;
   logic signed [        ADC_W-1:0] tap_q    [INTERP_TAPS];
   logic signed [INTERP_COEF_W-1:0] coef_q   [INTERP_TAPS];

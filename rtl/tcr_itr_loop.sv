@@ -2,14 +2,7 @@
 module tcr_itr_loop
   import tcr_pkg::*;
 #(
-    localparam int unsigned POS_W    = 5 + NCO_FRAC_W,
-    localparam int unsigned STEPS    = LANES + 1,
-    localparam int unsigned PROP_W   = NCO_FRAC_W,         // proportional step, Q.24
-    localparam int unsigned INT_FRAC = NCO_FRAC_W + 16,    // integrator fraction bits
-    localparam int unsigned DELTA_W  = INT_FRAC + 3,       // integrator increment, Q.40
-    localparam int unsigned ERROR_W  = EQ_W + RESP_W + 6,
-    localparam int unsigned COUNT_W  = $clog2(LANES + 1),
-    localparam int unsigned TAG_W    = 8                   // low bits of a word index
+    localparam int unsigned STEPS = LANES + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,8 +13,8 @@ module tcr_itr_loop
     input logic [LOOP_SHIFT_W-1:0] ki_track,
     // acquisition error, registered in the ADC word before its use
     input logic acq_valid,
-    input logic signed [PROP_W-1:0] acq_prop,
-    input logic signed [DELTA_W-1:0] acq_delta,
+    input logic signed [LOOP_PROP_W-1:0] acq_prop,
+    input logic signed [LOOP_DELTA_W-1:0] acq_delta,
     // tracking errors, applied TRACK_LAG words after their own
     input logic clear,  // word 0 of a read
     input logic out_valid,
@@ -29,15 +22,15 @@ module tcr_itr_loop
     input logic out_sector,  // first word of a sector
     input logic [WORD_IDX_W-1:0] out_word,
     input logic error_valid,
-    input logic [TAG_W-1:0] error_tag,
-    input logic signed [ERROR_W-1:0] error,
+    input logic [TED_TAG_W-1:0] error_tag,
+    input logic signed [TED_ERROR_W-1:0] error,
     // zero-phase jump
-    input logic [COUNT_W-1:0] count_before,  // bits of the NCO's last group
+    input logic [LANE_COUNT_W-1:0] count_before,  // bits of the NCO's last group
     input logic jump_valid,
     input logic [OMEGA_W-1:0] jump,
     output logic jump_end,  // the next ADC word takes the last kick
     // NCO
-    output logic signed [POS_W-1:0] step_mult[STEPS],
+    output logic signed [NCO_POS_W-1:0] step_mult[STEPS],
     output logic [OMEGA_W-1:0] kick,
     output logic [OMEGA_W-1:0] freq
 );
@@ -45,72 +38,72 @@ module tcr_itr_loop
   localparam int unsigned TRACK_LAG = 20;  // words from a tracking error's word to its use
   localparam int unsigned FIFO_DEPTH = 16;
   localparam int unsigned PTR_W = $clog2(FIFO_DEPTH);
-  localparam int unsigned INT_W = INT_FRAC + 2;
+  localparam int unsigned INT_W = LOOP_INT_FRAC + 2;
   localparam int unsigned BOUND_W = OMEGA_W + 1;
   localparam int unsigned PROP_SHIFT = 12;
   localparam int unsigned DELTA_SHIFT = 20;
-  localparam int unsigned DELTA_WIDE = ERROR_W + DELTA_SHIFT + 2;  // holds the limit as well
+  localparam int unsigned DELTA_WIDE = TED_ERROR_W + DELTA_SHIFT + 2;  // holds the limit as well
 
-  typedef logic signed [POS_W-1:0] pos_t;
+  typedef logic signed [NCO_POS_W-1:0] pos_t;
   typedef logic signed [BOUND_W-1:0] bound_t;
   typedef logic signed [BOUND_W+1:0] excess_t;
 
   localparam logic [OMEGA_W-1:0] STEP_MIN = OMEGA_W'(1) << NCO_FRAC_W;
   localparam logic [OMEGA_W-1:0] STEP_MAX = OMEGA_W'(19_173_961);  // largest Q2.24 below 8/7
-  localparam logic [INT_W-1:0] INT_MIN = INT_W'(STEP_MIN) << (INT_FRAC - NCO_FRAC_W);
-  localparam logic [INT_W-1:0] INT_MAX = ((INT_W'(STEP_MAX) + 1'b1) << (INT_FRAC - NCO_FRAC_W)) - 1'b1;
-  localparam logic signed [PROP_W-1:0] PROP_LIMIT = PROP_W'(1) <<< (NCO_FRAC_W - 2);
-  localparam logic signed [DELTA_W-1:0] DELTA_LIMIT = DELTA_W'(1) <<< (INT_FRAC + 1);
+  localparam logic [INT_W-1:0] INT_MIN = INT_W'(STEP_MIN) << (LOOP_INT_FRAC - NCO_FRAC_W);
+  localparam logic [INT_W-1:0] INT_MAX = ((INT_W'(STEP_MAX) + 1'b1) << (LOOP_INT_FRAC - NCO_FRAC_W)) - 1'b1;
+  localparam logic signed [LOOP_PROP_W-1:0] PROP_LIMIT = LOOP_PROP_W'(1) <<< (NCO_FRAC_W - 2);
+  localparam logic signed [LOOP_DELTA_W-1:0] DELTA_LIMIT = LOOP_DELTA_W'(1) <<< (LOOP_INT_FRAC + 1);
 
   // Saturation at a quarter sample (proportional) or two samples (integrator)
   // never changes a result, because the step and the integrator are clamped to
   // a range narrower than that.
-  function automatic logic signed [PROP_W-1:0] to_prop(input logic signed [ERROR_W-1:0] value,
-                                                       input logic [LOOP_SHIFT_W-1:0] shift);
-    logic signed [ERROR_W+PROP_SHIFT-1:0] shifted;
+  function automatic logic signed [LOOP_PROP_W-1:0] to_prop(
+      input logic signed [TED_ERROR_W-1:0] value, input logic [LOOP_SHIFT_W-1:0] shift);
+    logic signed [TED_ERROR_W+PROP_SHIFT-1:0] shifted;
     if (shift == '0) return '0;
-    shifted = (ERROR_W + PROP_SHIFT)'(value) <<< PROP_SHIFT;
+    shifted = (TED_ERROR_W + PROP_SHIFT)'(value) <<< PROP_SHIFT;
     shifted = shifted >>> shift;
-    if (shifted > (ERROR_W + PROP_SHIFT)'(PROP_LIMIT)) return PROP_LIMIT;
-    if (shifted < -(ERROR_W + PROP_SHIFT)'(PROP_LIMIT)) return -PROP_LIMIT;
-    return PROP_W'(shifted);
+    if (shifted > (TED_ERROR_W + PROP_SHIFT)'(PROP_LIMIT)) return PROP_LIMIT;
+    if (shifted < -(TED_ERROR_W + PROP_SHIFT)'(PROP_LIMIT)) return -PROP_LIMIT;
+    return LOOP_PROP_W'(shifted);
   endfunction
 
-  function automatic logic signed [DELTA_W-1:0] to_delta(input logic signed [ERROR_W-1:0] value,
-                                                         input logic [LOOP_SHIFT_W-1:0] shift);
+  function automatic logic signed [LOOP_DELTA_W-1:0] to_delta(
+      input logic signed [TED_ERROR_W-1:0] value, input logic [LOOP_SHIFT_W-1:0] shift);
     logic signed [DELTA_WIDE-1:0] shifted;
     if (shift == '0) return '0;
     shifted = DELTA_WIDE'(value) <<< DELTA_SHIFT;
     shifted = shifted >>> shift;
     if (shifted > DELTA_WIDE'(DELTA_LIMIT)) return DELTA_LIMIT;
     if (shifted < -DELTA_WIDE'(DELTA_LIMIT)) return -DELTA_LIMIT;
-    return DELTA_W'(shifted);
+    return LOOP_DELTA_W'(shifted);
   endfunction
 
   // TRACKING ERRORS
   typedef struct packed {
-    logic [TAG_W-1:0]          tag;
-    logic signed [ERROR_W-1:0] error;
+    logic [TED_TAG_W-1:0]          tag;
+    logic signed [TED_ERROR_W-1:0] error;
   } entry_t;
 
-  entry_t                       fifo_q        [FIFO_DEPTH];
-  logic        [     PTR_W-1:0] head_q;
-  logic        [     PTR_W-1:0] tail_q;
-  logic        [       PTR_W:0] fill_q;
-  logic        [     TAG_W-1:0] due_tag;
-  logic                         ended_q;
-  logic                         push;
-  logic                         pop;
-  logic                         stale;
-  logic        [WORD_IDX_W-1:0] due_word;
-  logic        [WORD_IDX_W-1:0] sector_word_q;
-  logic        [WORD_IDX_W-1:0] sector_word;
-  logic                         track_valid_q;
-  logic signed [    PROP_W-1:0] track_prop_q;
-  logic signed [   DELTA_W-1:0] track_delta_q;
+  entry_t                         fifo_q        [FIFO_DEPTH];
+  logic        [       PTR_W-1:0] head_q;
+  logic        [       PTR_W-1:0] tail_q;
+  logic        [         PTR_W:0] fill_q;
+  logic        [   TED_TAG_W-1:0] due_tag;
+  logic                           ended_q;
+  logic                           push;
+  logic                           pop;
+  logic                           stale;
+  logic        [  WORD_IDX_W-1:0] due_word;
+  logic        [  WORD_IDX_W-1:0] sector_word_q;
+  logic        [  WORD_IDX_W-1:0] sector_word;
+  logic                           track_valid_q;
+  logic signed [ LOOP_PROP_W-1:0] track_prop_q;
+  logic signed [LOOP_DELTA_W-1:0] track_delta_q;
 
   assign due_word = out_word - WORD_IDX_W'(TRACK_LAG);
-  assign due_tag = TAG_W'(due_word);
+  assign due_tag = TED_TAG_W'(due_word);
   assign pop = out_valid && !clear && fill_q != '0 && fifo_q[head_q].tag == due_tag;
 
   // An error whose word lies before the latest sector start is dropped, so the
@@ -173,15 +166,15 @@ module tcr_itr_loop
   // increment is saturated at 2^34, beyond the integrator's window, so the cut
   // never changes the clamped result.
   localparam int unsigned OFFSET_W = 36;
-  localparam int unsigned LOW_BITS = INT_FRAC - NCO_FRAC_W;  // integrator bits below the step
+  localparam int unsigned LOW_BITS = LOOP_INT_FRAC - NCO_FRAC_W;  // integrator bits below the step
   localparam int unsigned CUT = OFFSET_W - 2;
 
   typedef logic signed [OFFSET_W-1:0] offset_t;
 
-  logic signed [DELTA_W-1:0] delta_pick;
-  logic                      error_in;
-  logic signed [ PROP_W-1:0] prop_in;
-  offset_t                   delta_in;
+  logic signed [LOOP_DELTA_W-1:0] delta_pick;
+  logic                           error_in;
+  logic signed [ LOOP_PROP_W-1:0] prop_in;
+  offset_t                        delta_in;
 
   assign delta_pick = acq_valid ? acq_delta : track_delta_q;
 
@@ -193,9 +186,9 @@ module tcr_itr_loop
     end else begin
       error_in <= acq_valid || track_valid_q;
       prop_in  <= acq_valid ? acq_prop : track_prop_q;
-      if (delta_pick[DELTA_W-1:CUT] == '0 || delta_pick[DELTA_W-1:CUT] == '1) begin
+      if (delta_pick[LOOP_DELTA_W-1:CUT] == '0 || delta_pick[LOOP_DELTA_W-1:CUT] == '1) begin
         delta_in <= offset_t'(delta_pick);
-      end else if (delta_pick[DELTA_W-1]) begin
+      end else if (delta_pick[LOOP_DELTA_W-1]) begin
         delta_in <= -(offset_t'(1) <<< CUT);
       end else begin
         delta_in <= (offset_t'(1) <<< CUT) - 1'b1;
@@ -252,8 +245,8 @@ module tcr_itr_loop
 
   // The integrator's window covers twice the rate offsets it must track, so
   // errors of a false 2T detection cannot run it off.
-  assign omega_low  = (INT_W'(omega) << (INT_FRAC - NCO_FRAC_W)) - (INT_W'(omega) << (INT_FRAC - NCO_FRAC_W - 8));
-  assign omega_high = (INT_W'(omega) << (INT_FRAC - NCO_FRAC_W)) + (INT_W'(omega) << (INT_FRAC - NCO_FRAC_W - 8));
+  assign omega_low  = (INT_W'(omega) << (LOOP_INT_FRAC - NCO_FRAC_W)) - (INT_W'(omega) << (LOOP_INT_FRAC - NCO_FRAC_W - 8));
+  assign omega_high = (INT_W'(omega) << (LOOP_INT_FRAC - NCO_FRAC_W)) + (INT_W'(omega) << (LOOP_INT_FRAC - NCO_FRAC_W - 8));
   assign window_base = {integ_low_q[INT_W-1:LOW_BITS], LOW_BITS'(0)};
   assign omega_wide = INT_W'(read_omega_q) << LOW_BITS;
 
@@ -356,7 +349,7 @@ module tcr_itr_loop
   assign jump_start = jump_valid && !freeze;
   assign jump_eighth = jump >> 3;
   assign remaining   = (jump_state_q == JUMP_FIRST) ?
-      ((count_before == COUNT_W'(LANES)) ? rest_eight_q : rest_seven_q) : jump_q;
+      ((count_before == LANE_COUNT_W'(LANES)) ? rest_eight_q : rest_seven_q) : jump_q;
   assign jump_active = jump_start || jump_state_q != JUMP_IDLE;
   assign excess = excess_t'(remaining) - excess_t'(high_q);
   assign use_error = error_in && !jump_active && !freeze;
@@ -419,8 +412,9 @@ module tcr_itr_loop
   // waits for the clamp. The jump's eighth lies between the bounds, and one
   // cut to high_q gives the step maximum, so neither needs the clamp. Each
   // case has its own sums and the last mux picks one.
-  function automatic pos_t step_multiple(input logic signed [PROP_W-1:0] term, input pos_t times,
-                                         input pos_t base, input bound_t low, input bound_t high);
+  function automatic pos_t step_multiple(input logic signed [LOOP_PROP_W-1:0] term,
+                                         input pos_t times, input pos_t base, input bound_t low,
+                                         input bound_t high);
     if (bound_t'(term) < low) return pos_t'(STEP_MIN) * times;
     if (bound_t'(term) > high) return pos_t'(STEP_MAX) * times;
     return base + pos_t'(term) * times;

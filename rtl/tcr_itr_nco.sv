@@ -2,27 +2,21 @@
 module tcr_itr_nco
   import tcr_pkg::*;
 #(
-    localparam int unsigned COUNT_W = $clog2(LANES + 1),
-    localparam int unsigned BASE_W  = $clog2(LANES),
-    localparam int unsigned PHASE_W = $clog2(PHASES),
-    // In a read's first word the positions reach 10 samples past the word start,
-    // so they carry five integer bits.
-    localparam int unsigned POS_W   = 5 + NCO_FRAC_W,
-    localparam int unsigned STEPS   = LANES + 1
+    localparam int unsigned STEPS = LANES + 1
 ) (
     input logic clk,
     input logic rst_n,
     input logic load,
     input logic [NCO_FRAC_W-1:0] start_phase,
     input logic advance,
-    input logic signed [POS_W-1:0] step_mult[STEPS],  // j times the step
+    input logic signed [NCO_POS_W-1:0] step_mult[STEPS],  // j times the step
     input logic [OMEGA_W-1:0] kick,  // extra on the word's last step
-    output logic [COUNT_W-1:0] count,  // bits whose last tap is in this word
-    output logic [LANES-1:0][BASE_W-1:0] tap_base,  // n + 4 less the word's first sample
+    output logic [LANE_COUNT_W-1:0] count,  // bits whose last tap is in this word
+    output logic [LANES-1:0][LANE_W-1:0] tap_base,  // n + 4 less the word's first sample
     output logic [LANES-1:0][PHASE_W-1:0] phase
 );
 
-  typedef logic signed [POS_W-1:0] pos_t;
+  typedef logic signed [NCO_POS_W-1:0] pos_t;
 
   localparam pos_t WORD_SPAN = pos_t'(LANES) <<< NCO_FRAC_W;
 
@@ -49,7 +43,7 @@ module tcr_itr_nco
   // samples, that is while its position is below 4. The test takes the integer
   // parts and the fraction carry apart, so it waits on a 24-bit compare rather
   // than on the whole sum.
-  localparam int unsigned INT_W = POS_W - NCO_FRAC_W;
+  localparam int unsigned INT_W = NCO_POS_W - NCO_FRAC_W;
   localparam int unsigned SUM_INT_W = INT_W + 2;
 
   typedef logic signed [SUM_INT_W-1:0] int_sum_t;
@@ -62,8 +56,8 @@ module tcr_itr_nco
     int_sum_t whole;
     logic     carry;
     for (int j = 0; j < LANES; j++) begin
-      whole = int_sum_t'($signed(first_q[POS_W-1:NCO_FRAC_W])) +
-          int_sum_t'($signed(step_mult[j][POS_W-1:NCO_FRAC_W]));
+      whole = int_sum_t'($signed(first_q[NCO_POS_W-1:NCO_FRAC_W])) +
+          int_sum_t'($signed(step_mult[j][NCO_POS_W-1:NCO_FRAC_W]));
       carry = step_mult[j][NCO_FRAC_W-1:0] > ~first_q[NCO_FRAC_W-1:0];
       below_limit[j] = whole < LAST_INT || (whole == LAST_INT && !carry);
     end
@@ -73,7 +67,7 @@ module tcr_itr_nco
     count = '0;
     for (int j = 0; j < LANES; j++) begin
       if (below_limit[j]) begin
-        count = count + COUNT_W'(1);
+        count = count + LANE_COUNT_W'(1);
       end
     end
   end
@@ -83,7 +77,7 @@ module tcr_itr_nco
   always_comb begin
     next_first = next_pos[STEPS-1];
     for (int j = 0; j < STEPS; j++) begin
-      if (count == COUNT_W'(j)) begin
+      if (count == LANE_COUNT_W'(j)) begin
         next_first = next_pos[j];
       end
     end
@@ -102,7 +96,7 @@ module tcr_itr_nco
   // TAP BASE AND PHASE
   always_comb begin
     for (int j = 0; j < LANES; j++) begin
-      tap_base[j] = lane_pos[j][NCO_FRAC_W+:BASE_W] ^ BASE_W'(LANES / 2);
+      tap_base[j] = lane_pos[j][NCO_FRAC_W+:LANE_W] ^ LANE_W'(LANES / 2);
       phase[j]    = lane_pos[j][NCO_FRAC_W-1-:PHASE_W];
     end
   end

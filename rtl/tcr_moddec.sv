@@ -9,8 +9,6 @@ module tcr_moddec
           tcr_sym_if.source out
 );
 
-  localparam int unsigned LANE_W = $clog2(LANES);
-  localparam int unsigned POS_W = LANE_W + 1;
   localparam int unsigned ACC_W = CW_W - 1 + LANES;  // 4 leftover and 8 new bits
   localparam int unsigned CNT_W = $clog2(ACC_W + 1);
   localparam int unsigned CW_PER_WORD = 2;
@@ -22,7 +20,7 @@ module tcr_moddec
   localparam logic [SYM_IDX_W-1:0] LAST_SYM = SYM_IDX_W'(SECTOR_SYMS - 1);
 
   typedef logic [CW_W-1:0] cw_t;
-  typedef logic [POS_W-1:0] pos_t;
+  typedef logic [LANE_COUNT_W-1:0] pos_t;
   typedef logic [REL_W-1:0] rel_t;
 
   function automatic rel_t lower(input rel_t a, input rel_t b);

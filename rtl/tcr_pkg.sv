@@ -3,6 +3,8 @@ package tcr_pkg;
 
   // LANES AND SAMPLES
   localparam int unsigned LANES = 8;
+  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned LANE_COUNT_W = $clog2(LANES + 1);  // 0 to 8 lanes
   localparam int unsigned ADC_W = 6;  // ADC sample, two's complement
   localparam int unsigned SAMPLE_W = 8;  // interpolator output, 4 LSB per ADC LSB
   localparam int unsigned EQ_W = 8;  // equalizer output
@@ -24,7 +26,11 @@ package tcr_pkg;
   localparam int unsigned PHASES = 64;
   localparam int unsigned INTERP_TAPS = 8;
   localparam int unsigned INTERP_COEF_W = 10;  // each row sums to 256
+  localparam int unsigned PHASE_W = $clog2(PHASES);
   localparam int unsigned NCO_FRAC_W = 24;
+  // In a read's first word the positions reach 10 samples past the word start,
+  // so they carry five integer bits.
+  localparam int unsigned NCO_POS_W = 5 + NCO_FRAC_W;
   localparam int unsigned OMEGA_W = NCO_FRAC_W + 2;  // Q2.24 ADC samples per bit
   localparam int unsigned ITR_START_DELAY = 20;  // rise cycle to first ADC word used
   localparam int unsigned FLUSH_CYCLES = 8;
@@ -54,6 +60,13 @@ package tcr_pkg;
   localparam int unsigned RESP_W = 8;
   localparam int unsigned FILT_W = 20;  // filter outputs
   localparam int unsigned DTAB_W = 32;
+
+  // TIMING LOOP
+  localparam int unsigned LOOP_PROP_W = NCO_FRAC_W;  // proportional step
+  localparam int unsigned LOOP_INT_FRAC = NCO_FRAC_W + 16;  // integrator fraction bits
+  localparam int unsigned LOOP_DELTA_W = LOOP_INT_FRAC + 3;  // integrator increment
+  localparam int unsigned TED_ERROR_W = EQ_W + RESP_W + 6;  // eight lanes of z times expected z
+  localparam int unsigned TED_TAG_W = 8;  // low bits of a word index
 
   // SECTOR FORMAT
   localparam int unsigned SYNC_W = 24;

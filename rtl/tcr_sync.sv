@@ -12,8 +12,6 @@ module tcr_sync
           tcr_evt_if.sync       evt
 );
 
-  localparam int unsigned LANE_W = $clog2(LANES);
-  localparam int unsigned POS_W = LANE_W + 1;  // lane or lane count, 0 to 8
   localparam int unsigned RUN_W = 8;  // SYNC_QUAL.len
   localparam int unsigned REM_W = 16;  // acquisition limit, window and field bits
   localparam int unsigned ERR_WAIT_W = 6;
@@ -25,7 +23,7 @@ module tcr_sync
   localparam logic [ERR_WAIT_W-1:0] B2B_ERR_CYCLES = 6'd32;
 
   typedef logic [LANES-1:0] lanes_t;
-  typedef logic [POS_W-1:0] pos_t;
+  typedef logic [LANE_COUNT_W-1:0] pos_t;
 
   function automatic lanes_t from_lane(input pos_t start);
     return lanes_t'({LANES{1'b1}} << start);
@@ -176,16 +174,16 @@ module tcr_sync
   function automatic acquire_t acquire_step(input pos_t start, input logic [RUN_W-1:0] run_in,
                                             input logic [REM_W-1:0] rem_in, input lanes_t rule,
                                             input logic ready, input logic [RUN_W-1:0] qual_len);
-    lanes_t             open;
-    lanes_t             ok;
-    lanes_t             qual_lanes;
-    logic     [POS_W:0] span;
-    logic     [RUN_W:0] run_lane;
-    logic     [POS_W:0] trail;
-    logic               all_ok;
-    logic               tmo_hit;
-    pos_t               tmo_lane;
-    acquire_t           result;
+    lanes_t                    open;
+    lanes_t                    ok;
+    lanes_t                    qual_lanes;
+    logic     [LANE_COUNT_W:0] span;
+    logic     [       RUN_W:0] run_lane;
+    logic     [LANE_COUNT_W:0] trail;
+    logic                      all_ok;
+    logic                      tmo_hit;
+    pos_t                      tmo_lane;
+    acquire_t                  result;
 
     open       = from_lane(start);
     ok         = rule & {LANES{ready}} & open;
@@ -194,7 +192,7 @@ module tcr_sync
     run_lane   = '0;
     qual_lanes = '0;
     for (int i = 0; i < LANES; i++) begin
-      span = (POS_W + 1)'(i + 1) - (POS_W + 1)'(start);
+      span = (LANE_COUNT_W + 1)'(i + 1) - (LANE_COUNT_W + 1)'(start);
       all_ok = all_ok && (ok[i] || !open[i]);
       trail = ok[i] ? trail + 1'b1 : '0;
       run_lane = all_ok ? (RUN_W + 1)'(run_in) + (RUN_W + 1)'(span) : (RUN_W + 1)'(trail);

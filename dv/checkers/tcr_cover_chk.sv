@@ -2,7 +2,6 @@
 module tcr_cover_chk
   import tcr_pkg::*;
 #(
-    localparam int unsigned LANE_W = $clog2(LANES),
     localparam int unsigned DEG_W  = $clog2(RS_PARITY + 1),
     localparam int unsigned STEP_W = NCO_FRAC_W + 5,
     localparam int unsigned REM_W  = 16

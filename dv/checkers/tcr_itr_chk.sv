@@ -1,78 +1,75 @@
 // Assertions of the timing recovery, bound into tcr_itr.
 module tcr_itr_chk
   import tcr_pkg::*;
-#(
-    localparam int unsigned COUNT_W = $clog2(LANES + 1),
-    localparam int unsigned POS_W   = NCO_FRAC_W + 5
-) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         read_gate,
+(
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           read_gate,
     // read control
-    input logic                         busy,
-    input logic                         start,
-    input logic                         gate_ok,
-    input logic                         gate_now,
-    input logic                         zone_error,
+    input logic                           busy,
+    input logic                           start,
+    input logic                           gate_ok,
+    input logic                           gate_now,
+    input logic                           zone_error,
     // snapshot
-    input logic                         snap_req,
-    input logic                         snap_active,
-    input logic                         snap_ready,
-    input logic                         start_req,
+    input logic                           snap_req,
+    input logic                           snap_active,
+    input logic                           snap_ready,
+    input logic                           start_req,
     // NCO
-    input logic                         nco_load,
-    input logic        [   OMEGA_W-1:0] omega,
-    input logic                         nco_advance,
-    input logic        [   COUNT_W-1:0] nco_count,
-    input logic signed [     POS_W-1:0] nco_first,
-    input logic signed [     POS_W-1:0] nco_step,
-    input logic signed [     POS_W-1:0] nco_mult        [LANES+1],
-    input logic        [   OMEGA_W-1:0] nco_kick,
+    input logic                           nco_load,
+    input logic        [     OMEGA_W-1:0] omega,
+    input logic                           nco_advance,
+    input logic        [LANE_COUNT_W-1:0] nco_count,
+    input logic signed [   NCO_POS_W-1:0] nco_first,
+    input logic signed [   NCO_POS_W-1:0] nco_step,
+    input logic signed [   NCO_POS_W-1:0] nco_mult        [LANES+1],
+    input logic        [     OMEGA_W-1:0] nco_kick,
     // loop
-    input logic                         freeze,
-    input logic signed [          35:0] integ,                      // integrator offset
-    input logic                         acq_valid,
-    input logic                         use_error,
-    input logic signed [          35:0] offset_low,
-    input logic signed [          35:0] offset_high,
-    input logic signed [          35:0] delta,
-    input logic                         track_valid,
-    input logic                         detect,
-    input logic                         jump_valid,
-    input logic        [   OMEGA_W-1:0] jump,
-    input logic        [   OMEGA_W-1:0] read_omega,
-    input logic                         track_push,
-    input logic                         track_pop,
-    input logic        [           4:0] track_fill,
-    input logic        [           7:0] track_head,
-    input logic        [           7:0] track_due,
-    input logic                         track_set,
-    input logic        [WORD_IDX_W-1:0] track_word,
-    input logic        [ BIT_IDX_W-1:0] group_first,
+    input logic                           freeze,
+    input logic signed [            35:0] integ,                      // integrator offset
+    input logic                           acq_valid,
+    input logic                           use_error,
+    input logic signed [            35:0] offset_low,
+    input logic signed [            35:0] offset_high,
+    input logic signed [            35:0] delta,
+    input logic                           track_valid,
+    input logic                           detect,
+    input logic                           jump_valid,
+    input logic        [     OMEGA_W-1:0] jump,
+    input logic        [     OMEGA_W-1:0] read_omega,
+    input logic                           track_push,
+    input logic                           track_pop,
+    input logic        [             4:0] track_fill,
+    input logic        [             7:0] track_head,
+    input logic        [             7:0] track_due,
+    input logic                           track_set,
+    input logic        [  WORD_IDX_W-1:0] track_word,
+    input logic        [   BIT_IDX_W-1:0] group_first,
     // sync result and last bit
-    input logic                         found,
-    input logic        [ BIT_IDX_W-1:0] first_bit,
-    input logic                         found_take,
-    input logic                         last_pending,
-    input logic        [ BIT_IDX_W-1:0] last_bit,
-    input logic                         last_ref,
+    input logic                           found,
+    input logic        [   BIT_IDX_W-1:0] first_bit,
+    input logic                           found_take,
+    input logic                           last_pending,
+    input logic        [   BIT_IDX_W-1:0] last_bit,
+    input logic                           last_ref,
     // output word
-    input logic                         out_valid,
-    input logic        [     LANES-1:0] out_gate,
-    input logic                         out_read_start,
-    input logic                         out_sector_start,
-    input logic                         out_read_end
+    input logic                           out_valid,
+    input logic        [       LANES-1:0] out_gate,
+    input logic                           out_read_start,
+    input logic                           out_sector_start,
+    input logic                           out_read_end
 );
 
   // NCO cycle of a group to its output word
   localparam int unsigned OUT_LATENCY = 6;
-  localparam logic [COUNT_W-1:0] FULL_COUNT = COUNT_W'(LANES);
+  localparam logic [LANE_COUNT_W-1:0] FULL_COUNT = LANE_COUNT_W'(LANES);
   // The first word of a read holds the bits ahead of its sample 4.
-  localparam logic [COUNT_W-1:0] FIRST_COUNT = COUNT_W'(LANES / 2);
-  localparam logic signed [POS_W-1:0] FIRST_MIN = -(POS_W'(LANES / 2) <<< NCO_FRAC_W);
+  localparam logic [LANE_COUNT_W-1:0] FIRST_COUNT = LANE_COUNT_W'(LANES / 2);
+  localparam logic signed [NCO_POS_W-1:0] FIRST_MIN = -(NCO_POS_W'(LANES / 2) <<< NCO_FRAC_W);
   localparam logic [OMEGA_W+2:0] OMEGA_ONE = (OMEGA_W + 3)'(1) << NCO_FRAC_W;
-  localparam logic signed [POS_W-1:0] STEP_MIN = POS_W'(1) <<< NCO_FRAC_W;
-  localparam logic signed [POS_W-1:0] STEP_MAX = POS_W'(19_173_961);
+  localparam logic signed [NCO_POS_W-1:0] STEP_MIN = NCO_POS_W'(1) <<< NCO_FRAC_W;
+  localparam logic signed [NCO_POS_W-1:0] STEP_MAX = NCO_POS_W'(19_173_961);
   localparam int unsigned TRACK_FIFO_DEPTH = 16;
 
   typedef struct packed {
@@ -187,20 +184,20 @@ module tcr_itr_chk
       nco_advance && !first_group_q |->
       nco_first >= FIRST_MIN && nco_first < FIRST_MIN + $past(
       nco_step
-  ) + POS_W'($past(
+  ) + NCO_POS_W'($past(
       nco_kick
   )));
 
   // TIMING LOOP
   a_step_clamp :
   assert property (@(posedge clk) disable iff (!rst_n)
-      nco_advance |-> nco_step >= STEP_MIN && nco_step + POS_W'(nco_kick) <= STEP_MAX)
+      nco_advance |-> nco_step >= STEP_MIN && nco_step + NCO_POS_W'(nco_kick) <= STEP_MAX)
   else $error("timing step outside [1, 8/7)");
 
   for (genvar j = 0; j <= LANES; j++) begin : g_mult
     a_step_multiple :
     assert property (@(posedge clk) disable iff (!rst_n)
-        nco_advance |-> nco_mult[j] == nco_step * POS_W'(j))
+        nco_advance |-> nco_mult[j] == nco_step * NCO_POS_W'(j))
     else $error("step multiple %0d inconsistent", j);
   end
 
@@ -341,9 +338,9 @@ module tcr_itr_chk
   localparam int unsigned FV_QUIET = 6;  // read start to its first group, at least
 
   typedef struct packed {
-    logic [COUNT_W-1:0] count;
-    logic               first;
-    logic               final_group;
+    logic [LANE_COUNT_W-1:0] count;
+    logic                    first;
+    logic                    final_group;
   } fv_group_t;
 
   fv_group_t                  fv_group_q                                       [FV_GROUPS];

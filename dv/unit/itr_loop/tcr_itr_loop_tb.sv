@@ -1,8 +1,6 @@
 module tcr_itr_loop_tb;
   import tcr_pkg::*;
 
-  localparam int unsigned DELTA_W = NCO_FRAC_W + 19;
-  localparam int unsigned POS_W = NCO_FRAC_W + 5;
   localparam longint STEP_MAX = 19_173_961;
   localparam int ERRORS_PER_READ = 50_000;
   localparam logic [OMEGA_W-1:0] READ_OMEGA[4] = '{
@@ -12,17 +10,17 @@ module tcr_itr_loop_tb;
       26'd19_173_000
   };
 
-  logic                         clk = 1'b0;
-  logic                         rst_n = 1'b0;
-  logic                         load = 1'b0;
-  logic        [   OMEGA_W-1:0] omega = '0;
-  logic                         acq_valid = 1'b0;
-  logic signed [NCO_FRAC_W-1:0] acq_prop = '0;
-  logic signed [   DELTA_W-1:0] acq_delta = '0;
-  logic                         jump_end;
-  logic signed [     POS_W-1:0] step_mult        [LANES+1];
-  logic        [   OMEGA_W-1:0] kick;
-  logic        [   OMEGA_W-1:0] freq;
+  logic                           clk = 1'b0;
+  logic                           rst_n = 1'b0;
+  logic                           load = 1'b0;
+  logic        [     OMEGA_W-1:0] omega = '0;
+  logic                           acq_valid = 1'b0;
+  logic signed [  NCO_FRAC_W-1:0] acq_prop = '0;
+  logic signed [LOOP_DELTA_W-1:0] acq_delta = '0;
+  logic                           jump_end;
+  logic signed [   NCO_POS_W-1:0] step_mult        [LANES+1];
+  logic        [     OMEGA_W-1:0] kick;
+  logic        [     OMEGA_W-1:0] freq;
 
   tcr_itr_loop u_dut (
       .clk         (clk),
@@ -105,7 +103,7 @@ module tcr_itr_loop_tb;
     checking = 1'b1;
     for (int i = 0; i < ERRORS_PER_READ; i++) begin
       acq_valid = $urandom_range(3) != 0;
-      acq_delta = DELTA_W'($signed({$urandom, $urandom}) >>> $urandom_range(40, 21));
+      acq_delta = LOOP_DELTA_W'($signed({$urandom, $urandom}) >>> $urandom_range(40, 21));
       @(negedge clk);
     end
     acq_valid = 1'b0;
