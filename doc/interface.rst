@@ -380,7 +380,8 @@ Error terms
    and ``ki_acq`` for acquisition, ``kp_trk`` and ``ki_trk`` for tracking). A
    shift of zero makes its term zero. At most one error falls in an ADC word.
    The loop fields are taken from the read start's snapshot and kept for every
-   sector of the read, like ω.
+   sector of the read, like ω. So is ``track_delay``, although it lies among
+   the equalizer fields, because it belongs to the timing loop.
 
 Loop off
    With ``kp_acq`` = 0 in the read start's snapshot the loop is off for the
@@ -691,7 +692,8 @@ four words to the active bank at once. Snapshots read only the active bank.
    * - ``track_delay``
      - 208
      - 8
-     - Words from qualification to tracking, at least 24
+     - Words from qualification to tracking, at least 24, taken from the
+       read start's snapshot only
    * - ``det_q[m][j]``, m, j = 0..2
      - 256 + 10(3m + j)
      - 10 each
@@ -840,7 +842,7 @@ Qualification
    at most ``SYNC_ACQ_LIMIT`` bits counted from its first bit (bit 0 of the
    read, or k_last + 1 back-to-back), words not ready included, and a
    qualification on the limit's last bit counts. If the preamble is not
-   qualified by then, the sector times out.
+   qualified by then, the sector times out. A limit of 0 acts as 1.
 
 Search
    Let q be the qualification bit. The mark is searched at every end bit e with
