@@ -8,6 +8,9 @@ port. This note gives what is seen at the ports and registers, and every rule
 a testbench needs to predict them. Numbers that appear as names (``L``,
 ``SNAP_LAT``) are constants of ``tcr_pkg`` and take the values given here.
 
+This is version 1.0 of the specification, and the RTL of release 1.0
+implements it. The ``ID`` register does not carry the version.
+
 Clock and reset
 ---------------
 
