@@ -130,6 +130,7 @@ static long long latest_track(const twin_read_t *read, const geometry_t *g)
    interpolated, so a slip of the loop shows as errors and not as a shift. */
 typedef struct {
     signed char profile[PROFILE_BITS]; /* 1 wrong, 0 right, -1 not decided */
+    float phase[PROFILE_BITS];         /* bit phase error of each profile bit */
     int middle_errors;
     int middle_seen;
     int ready_errors;
@@ -139,6 +140,8 @@ typedef struct {
 
     /* read-bit order, for the mark distance at every window end */
     unsigned char level[LOG_BITS];
+    signed char tentative[LOG_BITS];
+    unsigned char ready[LOG_BITS];
     long long track[LOG_BITS];
     uint32_t nrzi;
     uint32_t levels;
@@ -158,6 +161,8 @@ static void log_decisions(const twin_read_t *read, decision_log_t *log, const ge
         log->previous = decision;
         if (log->next < LOG_BITS) {
             log->level[log->next] = (unsigned char)decision;
+            log->tentative[log->next] = (signed char)read->tentative[log->next & (TWIN_BIT_RING - 1)];
+            log->ready[log->next] = read->word_ready[(log->next >> 3) & (TWIN_WORD_RING - 1)];
             log->track[log->next] = -1;
         }
         if (bit < 0 || bit < read->loop.next_bit - TWIN_BIT_RING)
@@ -170,8 +175,10 @@ static void log_decisions(const twin_read_t *read, decision_log_t *log, const ge
         long long field = track - g->data_track;
         int ready = read->word_ready[(log->next >> 3) & (TWIN_WORD_RING - 1)];
 
-        if (index >= 0 && index < PROFILE_BITS)
+        if (index >= 0 && index < PROFILE_BITS) {
             log->profile[index] = (signed char)wrong;
+            log->phase[index] = (float)((bit_sample(read, bit) - g->first_bit_sample) / g->step_samples - track);
+        }
         if (field >= MIDDLE_FIRST && field < MIDDLE_FIRST + MIDDLE_BITS) {
             log->middle_errors += wrong;
             log->middle_seen++;
@@ -283,6 +290,11 @@ typedef struct {
     double end_phase; /* as the profile's last data bit is decided */
     int at_middle;
     double middle_phase; /* at the end of the middle window */
+
+    /* acquisition span in interpolated read bits, for the trace */
+    long long acq_first;
+    long long acq_last;
+    double acq_last_ppm;
 } outcome_t;
 
 typedef struct {
@@ -290,7 +302,144 @@ typedef struct {
     int gap_start;
     int profile;
     int dump;
+    int trace;
 } options_t;
+
+/* MISS TRACE */
+#define APPLIED_LIMIT 512
+
+/* Loop errors in the order the NCO applies them, by the first read bit of
+   their ADC word, with P in bits. */
+typedef struct {
+    int count;
+    char kind[APPLIED_LIMIT];
+    long long bit[APPLIED_LIMIT];
+    double step[APPLIED_LIMIT];
+} applied_t;
+
+static applied_t applied;
+
+static void note_applied(const twin_read_t *read, double omega)
+{
+    int64_t m = read->loop.word;
+    const twin_loop_error_t *errors[2] = {&read->loop.acquisition[m & (TWIN_ERROR_RING - 1)],
+                                          &read->loop.tracking[m & (TWIN_ERROR_RING - 1)]};
+
+    for (int i = 0; i < 2; i++)
+        if (errors[i]->word == m && applied.count < APPLIED_LIMIT) {
+            applied.kind[applied.count] = i ? 'T' : 'A';
+            applied.bit[applied.count] = read->loop.next_bit;
+            applied.step[applied.count] = (double)errors[i]->step / 16777216.0 / omega;
+            applied.count++;
+        }
+}
+
+/* Mark distance of the window ending at read bit e, -1 outside the log. */
+static int window_distance(const decision_log_t *log, int64_t e)
+{
+    uint32_t nrzi = 0;
+    uint32_t levels = 0;
+
+    if (e < MARK_BITS || e >= LOG_BITS || e >= log->next)
+        return -1;
+    for (int64_t k = e - (MARK_BITS - 1); k <= e; k++) {
+        nrzi = (nrzi << 1) | (uint32_t)(log->level[k] ^ log->level[k - 1]);
+        levels = (levels << 1) | log->level[k];
+    }
+    return twin_sync_distance(nrzi, levels);
+}
+
+static void trace_miss(const twin_read_t *read, const decision_log_t *log, const geometry_t *g, const outcome_t *out,
+                       int found)
+{
+    int64_t first = read->sync.qual_bit + 1;
+    int64_t last = read->sync.qual_bit + read->sync.search_window;
+    int64_t mark_end = -1;
+    int64_t framed = found ? read->sync.data_first - 1 : -1;
+    int before = 0;
+    int before_seen = 0;
+
+    for (int64_t r = 0; r < LOG_BITS && r < log->next; r++)
+        if (log->track[r] == g->mark_track + MARK_BITS - 1) {
+            mark_end = r;
+            break;
+        }
+    for (int i = 0; i < BEFORE_BITS; i++)
+        if (log->profile[i] >= 0) {
+            before += log->profile[i];
+            before_seen++;
+        }
+
+    printf("trace %d: qualified at read bit %lld, window %lld to %lld, decision delay %d bits\n", out->seed,
+           (long long)read->sync.qual_bit, (long long)first, (long long)last, g->delay);
+
+    /* qualification run recomputed from the logged tentative decisions */
+    unsigned run = 0;
+    int64_t qualified = -1;
+    printf("trace %d: run breaks after the first ready bit:", out->seed);
+    for (int64_t k = 2; k < LOG_BITS && k < log->next && qualified < 0; k++) {
+        int ready = log->ready[k];
+        int t = log->tentative[k];
+        if (ready && t != 0 && t == -log->tentative[k - 2]) {
+            run++;
+        } else {
+            if (ready && log->first_ready >= 0 && k >= log->first_ready)
+                printf(" %lld", (long long)k);
+            run = 0;
+        }
+        if (ready && run >= read->sync.qual_len)
+            qualified = k;
+    }
+    printf(", run of %u qualifies on %lld\n", read->sync.qual_len, (long long)qualified);
+    printf("trace %d: 2T detection in word %lld, acquisition on read bits %lld to %lld (integrator %+.1f ppm "
+           "at its end), tracking from word %lld (bit %lld)\n",
+           out->seed, (long long)read->span[0].detect, out->acq_first, out->acq_last, out->acq_last_ppm,
+           (long long)read->span[0].track, 8LL * (long long)read->span[0].track);
+    printf("trace %d: loop errors applied, by read bit, P in bits:", out->seed);
+    for (int i = 0; i < applied.count; i++)
+        if (applied.bit[i] >= mark_end - 120 && applied.bit[i] <= mark_end + 320)
+            printf(" %c%lld:%+.3f", applied.kind[i], applied.bit[i], applied.step[i]);
+    printf("\n");
+    printf("trace %d: mark's last bit is read bit %lld, distance %d\n", out->seed, (long long)mark_end,
+           window_distance(log, mark_end));
+    if (found)
+        printf("trace %d: framed at end bit %lld (track bit %lld, %+lld from the mark's last bit), distance %d\n",
+               out->seed, (long long)framed, framed >= 0 && framed < LOG_BITS ? log->track[framed] : -1LL,
+               framed >= 0 && framed < LOG_BITS && log->track[framed] >= 0
+                   ? log->track[framed] - (g->mark_track + MARK_BITS - 1)
+                   : 0LL,
+               window_distance(log, framed));
+    else
+        printf("trace %d: no mark framed\n", out->seed);
+
+    printf("trace %d: window end bits at distance 4 or less:", out->seed);
+    for (int64_t e = first; e <= last && e < log->next && e < LOG_BITS; e++) {
+        int d = window_distance(log, e);
+        if (d >= 0 && d <= 4)
+            printf(" %lld:%d", (long long)e, d);
+    }
+    printf("\n");
+    printf("trace %d: decision errors, %d of the last %d preamble bits, %d NRZI bits of the mark\n", out->seed, before,
+           before_seen, out->mark_errors);
+
+    if (found) {
+        int errors = 0;
+        int first_error = -1;
+        for (int j = 0; j < CHECK_BITS; j++)
+            if (read->sync.field[j] != tcr_chan_track_level(g->data_track + j)) {
+                errors++;
+                if (first_error < 0)
+                    first_error = j;
+            }
+        printf("trace %d: framed field against the track, %d of the first %d bits wrong, the first at field bit %d\n",
+               out->seed, errors, CHECK_BITS, first_error);
+    }
+    printf("trace %d: bit phase error by track bit from the mark's first bit:", out->seed);
+    for (int i = -BEFORE_BITS; i < CHECK_BITS + MARK_BITS; i += 16)
+        if (log->profile[i + BEFORE_BITS] >= 0)
+            printf(" %d:%+.2f", i, log->phase[i + BEFORE_BITS]);
+    printf("\n");
+}
 
 static void loops_at_mark(const twin_read_t *read, const geometry_t *g, const twin_fields_t *fields,
                           outcome_t *out)
@@ -314,7 +463,8 @@ static outcome_t read_preamble(int index, int base_seed, double snr, const tcr_f
                                const twin_fields_t *fields, const options_t *opt, decision_log_t *log,
                                false_count_t *false_count)
 {
-    outcome_t out = {.kind = NO_QUALIFICATION, .seed = base_seed * 100000 + index, .mark_errors = -1};
+    outcome_t out = {.kind = NO_QUALIFICATION, .seed = base_seed * 100000 + index, .mark_errors = -1,
+                     .acq_first = -1, .acq_last = -1};
     uint64_t key = (uint64_t)(uint32_t)out.seed << 8;
     double omega = (double)fields->omega / 16777216.0;
     int middle = opt->profile && index % MIDDLE_EVERY == 0;
@@ -356,9 +506,23 @@ static outcome_t read_preamble(int index, int base_seed, double snr, const tcr_f
     long long stop = cycle + CYCLE_LIMIT;
     long long middle_stop = cycle + (MIDDLE_FIRST + MIDDLE_BITS + 2 * PREAMBLE_BITS) / 7;
 
+    int acq_state = ACQ_NONE;
+
+    applied.count = 0;
     for (;;) {
+        if (opt->trace)
+            note_applied(read, omega);
         step(0, 0, 0);
         log_decisions(read, log, &g);
+        if (read->loop.acq_state != acq_state) {
+            if (read->loop.acq_state == ACQ_RUN && out.acq_first < 0)
+                out.acq_first = read->loop.next_bit;
+            if (acq_state == ACQ_RUN && out.acq_last < 0) {
+                out.acq_last = read->loop.next_bit;
+                out.acq_last_ppm = ((double)read->loop.integ_last / 1099511627776.0 / g.step_samples - 1.0) * 1e6;
+            }
+            acq_state = read->loop.acq_state;
+        }
         if (!out.at_mark && log->profile[BEFORE_BITS + MARK_BITS - 1] >= 0)
             loops_at_mark(read, &g, fields, &out);
         if (!out.at_end && log->profile[PROFILE_BITS - 1] >= 0) {
@@ -405,6 +569,8 @@ static outcome_t read_preamble(int index, int base_seed, double snr, const tcr_f
     out.mark_errors = mark_errors(log, &g);
     if (qualified)
         false_matches(read, log, &g, false_count);
+    if (opt->trace && out.kind != HIT)
+        trace_miss(read, log, &g, &out, tcr_twin_event_count(0) > marks);
 
     gate = 0;
     idle(TWIN_FLUSH_CYCLES + IDLE_CYCLES);
@@ -604,8 +770,10 @@ static void run_set(double snr, int first, int count, int base_seed, const char 
 
 /* Arguments after the zone case: preambles, seed and first (index of the
    first preamble), snr (a given SNR in place of the measured ones), rise
-   (the ADC word of every rise), mode (ideal or gap), profile, and dump (the
-   profile and each read's decisions around the mark). */
+   (the ADC word of every rise), mode (ideal or gap), profile, dump (the
+   profile and each read's decisions around the mark), and trace (the search
+   window, mark distances, decision errors and bit phase of every read not
+   found at the exact bit). */
 int main(int argc, char **argv)
 {
     const char *path = argc > 1 ? argv[1] : "dv/tests/cases/zone_d20.hex";
@@ -642,6 +810,8 @@ int main(int argc, char **argv)
             opt.profile = 1;
         else if (!strcmp(argv[a], "dump"))
             opt.dump = opt.profile = 1;
+        else if (!strcmp(argv[a], "trace"))
+            opt.trace = 1;
         else {
             fprintf(stderr, "tcr_sync_target: unknown argument %s\n", argv[a]);
             return 2;
