@@ -440,6 +440,21 @@ Tests
        the RS decoder (probed at ``sector_done``) must equal the twin's entry
        by entry, and the sector must be delivered with the written data and
        at least one corrected symbol.
+   * - false_frame_after_miss
+     - Three reads of a sector whose mark is written with 3 NRZI errors, with
+       ``SYNC_WINDOW`` at 65,535 so that the search runs on into the data
+       field. The bench finds the late frame on the written track by the
+       specification's rule (first word with a match, then the smallest
+       distance, then the earliest bit), and the twin's D and ``SYNC_POS``
+       must equal it. With the timing loop frozen and the gate falling 16
+       cycles after the written field, the late field is aborted: one mark,
+       one abort, no timeout, no sector end, nothing delivered, and
+       ``CNT_ABORT`` and ``CNT_TIMEOUT`` as counted. With the gate held past
+       the late field, that field is delivered with ``sts_fail`` set. The
+       first read is repeated with the loop closed, where D may differ from
+       the written track's by one bit. A clean read follows. With seed 7 the
+       second late frame lies 137 bits after the mark, inside the reset
+       window.
 
 The fail and erase tests read their sectors under one gate with ready high.
 Every sector must start exactly at c(k_last) + L with ``sts_fail`` as the

@@ -52,6 +52,7 @@
         "abort_at_mark": return 20_000;
         "eq_limits": return 60_000;
         "s8_block_boundary": return 30_000;
+        "false_frame_after_miss": return 60_000;
         "ber_point": return 20_000 + 6_000 * longint'(ber_sectors());
         "det_mark_gap": return 20_000 + 6_000 * longint'(DET_GAP_SECTORS);
         default: return 20_000;
@@ -2590,6 +2591,165 @@
       expect_delivered(2);
     endtask
 
+    // FALSE FRAME AFTER A MISSED MARK
+    localparam longint QUAL_BIT_FROZEN = 175;  // see mark_window_end
+    localparam int FALSE_FRAME_LEAD = 8;
+    localparam logic [31:0] SYNC_WINDOW_LONGEST = 32'hFFFF;
+
+    // Smallest of the NRZI and the two NRZ distances between the mark and
+    // the written levels of the 24 track bits ending at end_track.
+    function automatic int written_mark_distance(longint end_track);
+      logic [23:0] mark = 24'h94882A;
+      logic [23:0] mark_levels;
+      logic [23:0] nrzi;
+      logic [23:0] levels;
+      logic level = 1'b0;
+      int best;
+      int plain;
+      int inverted;
+      for (int j = 23; j >= 0; j--) begin
+        level ^= mark[j];
+        mark_levels[j] = level;
+      end
+      for (int i = 0; i < 24; i++) begin
+        longint t = end_track - 23 + longint'(i);
+        levels[23-i] = tcr_chan_track_level(t) != 0;
+        nrzi[23-i] = (tcr_chan_track_level(t) != 0) ^ (tcr_chan_track_level(t - 1) != 0);
+      end
+      best = $countones(nrzi ^ mark);
+      plain = $countones(levels ^ mark_levels);
+      inverted = $countones(levels ^ ~mark_levels);
+      if (plain < best) best = plain;
+      if (inverted < best) best = inverted;
+      return best;
+    endfunction
+
+    // First read bit after qualification at which the written levels match
+    // the mark, with the loop frozen so that read bit k decides track bit
+    // b_0 + k - d. The first word holding a match wins, and inside it the
+    // smallest distance, then the earliest bit.
+    function automatic longint predicted_frame(int sector, int lead, longint window, output int distance);
+      longint first_track = tcr_chan_sector_bit(sector, 0) + longint'(lead);
+      longint best = -1;
+      distance = 99;
+      for (longint e = QUAL_BIT_FROZEN + 1; e <= QUAL_BIT_FROZEN + window; e++) begin
+        int d;
+        if (best >= 0 && e / 8 != best / 8) break;
+        d = written_mark_distance(first_track + e - longint'(zone_delay[0]));
+        if (d <= MARK_ERRORS_FOUND && d < distance) begin
+          distance = d;
+          best = e;
+        end
+      end
+      return best;
+    endfunction
+
+    // One sector whose mark carries one error more than the search accepts.
+    // The late frame is predicted from the written track before the read.
+    task automatic false_frame_read(bit hold_gate, output longint late_first_bit);
+      int sector;
+      int distance;
+      int mark;
+      longint mark_end;
+      longint frame_end;
+      longint late_bits;
+      longint fall;
+      longint first_track;
+
+      lay_sectors(1);
+      sector = laid[0];
+      tcr_chan_corrupt_mark(sector, MARK_ERRORS_FOUND + 1);
+      first_track = tcr_chan_sector_bit(sector, 0) + longint'(FALSE_FRAME_LEAD);
+      mark_end = tcr_chan_sector_bit(sector, 2) - 1;
+      if (written_mark_distance(mark_end) <= MARK_ERRORS_FOUND)
+        fail($sformatf("written mark at distance %0d", written_mark_distance(mark_end)));
+      frame_end = predicted_frame(sector, FALSE_FRAME_LEAD, longint'(SYNC_WINDOW_LONGEST), distance);
+      late_first_bit = frame_end + 1;
+      late_bits = frame_end - (mark_end - first_track + longint'(zone_delay[0]));
+      $display("mark written at distance %0d, predicted frame on read bit %0d at distance %0d, %0d bits late",
+               written_mark_distance(mark_end), frame_end, distance, late_bits);
+      if (frame_end < 0 || late_bits <= 0 || late_bits > FIELD_BITS - 256) begin
+        fail("no match in the data field ahead of its last bits with this seed");
+        late_first_bit = -1;
+        return;
+      end
+      if (hold_gate) void'(tcr_chan_add_gap(int'(late_bits) + 64));
+
+      mark = tcr_twin_event_count(EV_SYNC_FOUND);
+      begin_read(sector, 0, phase_q, FALSE_FRAME_LEAD);
+      fall = hold_gate ? last_tap_cycle(current_read, late_first_bit + FIELD_BITS - 1) + 16 :
+          data_end_cycle(current_read, sector) + 16;
+      schedule_fall(fall);
+      wait_idle();
+
+      if (tcr_twin_event_count(EV_SYNC_FOUND) != mark + 1) begin
+        fail("twin framed no sector");
+        return;
+      end
+      if (current_read.open_loop ? tcr_twin_sector_first_bit(mark) != late_first_bit :
+          tcr_twin_sector_first_bit(mark) < late_first_bit - 1 || tcr_twin_sector_first_bit(mark) > late_first_bit + 1)
+        fail($sformatf("twin D %0d, written track gives %0d%s", tcr_twin_sector_first_bit(mark), late_first_bit,
+                       current_read.open_loop ? "" : " +/- 1"));
+      late_first_bit = tcr_twin_sector_first_bit(mark);
+      $display("cycle %0d: twin framed D %0d", cycle, late_first_bit);
+      reg_check(REG_SYNC_POS, 32'(late_first_bit), "SYNC_POS after the late frame");
+    endtask
+
+    // The window is set to its largest value, so every read runs on into the
+    // data field. The first read's gate falls as for the written sector, so
+    // the late field is aborted. The second holds the gate past the late
+    // field, which must come out flagged. The third repeats the first with
+    // the timing loop closed, where D is known to within a bit only.
+    task automatic test_false_frame_after_miss();
+      longint late_first_bit;
+      bring_up();
+      set_loop_cfg(FREEZE_TIMING);
+      reg_write(REG_SYNC_WINDOW, SYNC_WINDOW_LONGEST);
+      mark_start();
+
+      step = "late frame, gate falls after the written field";
+      false_frame_read(1'b0, late_first_bit);
+      drain();
+      expect_events(EV_SYNC_FOUND, 1);
+      expect_events(EV_ABORT, 1);
+      expect_events(EV_SYNC_TIMEOUT, 0);
+      expect_events(EV_SECTOR_END, 0);
+      expect_delivered(0);
+      reg_check(REG_CNT_ABORT, 32'(cnt_abort), "CNT_ABORT after the late frame");
+      reg_check(REG_CNT_TIMEOUT, 32'(cnt_timeout), "CNT_TIMEOUT after the late frame");
+
+      step = "late frame, gate held past the late field";
+      mark_start();
+      false_frame_read(1'b1, late_first_bit);
+      drain();
+      expect_events(EV_SYNC_FOUND, 1);
+      expect_events(EV_SECTOR_END, 1);
+      expect_events(EV_ABORT, 0);
+      expect_events(EV_SYNC_TIMEOUT, 0);
+      expect_delivered(1);
+      if (delivered.size() > delivered_at_start && !delivered[$].fail)
+        fail($sformatf("late frame delivered with sts_fail low, sts_corrected %0d", delivered[$].corrected));
+      if (delivered.size() > delivered_at_start && delivered[$].first_bit != late_first_bit)
+        fail($sformatf("late frame delivered from D %0d, expected %0d", delivered[$].first_bit, late_first_bit));
+
+      step = "late frame with the timing loop closed, gate falls after the written field";
+      set_loop_cfg('0);
+      mark_start();
+      false_frame_read(1'b0, late_first_bit);
+      drain();
+      expect_events(EV_SYNC_FOUND, 1);
+      expect_events(EV_ABORT, 1);
+      expect_events(EV_SYNC_TIMEOUT, 0);
+      expect_events(EV_SECTOR_END, 0);
+      expect_delivered(0);
+
+      reg_write(REG_SYNC_WINDOW, SYNC_WINDOW_RESET);
+      mark_start();
+      clean_read();
+      drain();
+      expect_delivered(1);
+    endtask
+
     task automatic run_test();
       case (test_name)
         "single_sector": test_single_sector();
@@ -2644,6 +2804,7 @@
         "abort_at_mark": test_abort_at_mark();
         "eq_limits": test_eq_limits();
         "s8_block_boundary": test_s8_block_boundary();
+        "false_frame_after_miss": test_false_frame_after_miss();
         "ber_point": test_ber_point();
         "det_mark_gap": test_det_mark_gap();
         default: $fatal(1, "unknown test %s", test_name);
