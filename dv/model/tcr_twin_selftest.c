@@ -1114,6 +1114,138 @@ static int run_loop_suite(const uint32_t *part, const char *source)
     return bench.failures;
 }
 
+/* SYNC MARK DISTANCE */
+#define MARK_BITS 24
+#define MARK_MASK 0xFFFFFFu
+#define WINDOW_LEVELS 25 /* the window's 24 levels and the one before it */
+#define FORMS 3          /* both forms, NRZI alone, NRZ alone */
+#define ERROR_LIMIT 6    /* largest error count searched */
+#define EXAMPLE_GAP 142  /* bits between the example window and the mark */
+
+static const char *const form_name[FORMS] = {"correlator", "NRZI form", "NRZ forms"};
+static const int form_floor[FORMS] = {4, 4, 6};
+
+/* A window is held as 25 levels, bit 0 being the end bit e and bit 24 the
+   level before the window's first bit. */
+static int window_distance(uint32_t window, int form, uint32_t mark_levels)
+{
+    uint32_t nrzi = (window ^ (window >> 1)) & MARK_MASK;
+    uint32_t levels = window & MARK_MASK;
+
+    /* Each form is isolated by giving the other one an input at distance
+       12 or 24, far beyond the tolerance. */
+    if (form == 1)
+        levels = mark_levels ^ 0xFFFu;
+    else if (form == 2)
+        nrzi = ~TWIN_SYNC_MARK & MARK_MASK;
+    return twin_sync_distance(nrzi, levels);
+}
+
+static uint32_t next_pattern(uint32_t pattern)
+{
+    uint32_t low = pattern & (~pattern + 1);
+    uint32_t ripple = pattern + low;
+    return (((ripple ^ pattern) >> 2) / low) | ripple;
+}
+
+/* Fewest level flips that bring the window within the tolerance, or
+   ERROR_LIMIT + 1 if none up to the limit does. */
+static int fewest_errors(uint32_t window, int form, uint32_t mark_levels, uint32_t *example)
+{
+    for (int weight = 0; weight <= ERROR_LIMIT; weight++) {
+        uint32_t pattern = (1u << weight) - 1;
+        while (pattern < (1u << WINDOW_LEVELS)) {
+            if (window_distance(window ^ pattern, form, mark_levels) <= TWIN_SYNC_MAX_ERR) {
+                *example = pattern;
+                return weight;
+            }
+            if (pattern == 0)
+                break;
+            pattern = next_pattern(pattern);
+        }
+    }
+    return ERROR_LIMIT + 1;
+}
+
+/* Preamble from its first bit, then the mark in NRZI from the last level. */
+static void preamble_and_mark(int preamble, unsigned char *level)
+{
+    for (int i = 0; i < preamble; i++)
+        level[i] = (i & 3) < 2;
+    for (int j = 0; j < MARK_BITS; j++)
+        level[preamble + j] = level[preamble + j - 1] ^ ((TWIN_SYNC_MARK >> (MARK_BITS - 1 - j)) & 1);
+}
+
+static uint32_t window_at(const unsigned char *level, int end)
+{
+    uint32_t window = 0;
+    for (int k = end - (WINDOW_LEVELS - 1); k <= end; k++)
+        window = (window << 1) | level[k];
+    return window;
+}
+
+/* Every window that ends before the mark's last bit, at each of the four
+   phases in which a preamble can end. A window wholly in the preamble
+   repeats every 4 bits, so the search starts 4 bits before the mark. */
+static int mark_distance_suite(void)
+{
+    unsigned char level[600];
+    int histogram[FORMS][ERROR_LIMIT + 2] = {{0}};
+    int fewest[FORMS] = {ERROR_LIMIT + 1, ERROR_LIMIT + 1, ERROR_LIMIT + 1};
+    int windows = 0;
+    int before = bench.failures;
+    uint32_t mark_levels = 0;
+    uint32_t example = 0;
+
+    for (int j = MARK_BITS - 1, previous = 0; j >= 0; j--) {
+        previous ^= (TWIN_SYNC_MARK >> j) & 1;
+        mark_levels = (mark_levels << 1) | (uint32_t)previous;
+    }
+
+    for (int phase = 0; phase < 4; phase++) {
+        int preamble = 512 + phase;
+        preamble_and_mark(preamble, level);
+        for (int end = preamble - 4; end < preamble + MARK_BITS - 1; end++) {
+            uint32_t window = window_at(level, end);
+            windows++;
+            for (int form = 0; form < FORMS; form++) {
+                int errors = fewest_errors(window, form, mark_levels, &example);
+                histogram[form][errors]++;
+                if (errors < fewest[form]) {
+                    fewest[form] = errors;
+                    if (form == 0)
+                        printf("mark distance: %d errors reach the mark from the window ending on bit %d, "
+                               "mark from bit %d, levels flipped 0x%07x\n",
+                               errors, end, preamble, example);
+                }
+            }
+        }
+    }
+
+    for (int form = 0; form < FORMS; form++) {
+        printf("mark distance, %s: %d windows, fewest errors", form_name[form], windows);
+        for (int errors = 0; errors <= ERROR_LIMIT; errors++)
+            if (histogram[form][errors])
+                printf(", %d in %d", errors, histogram[form][errors]);
+        printf(", more than %d in %d\n", ERROR_LIMIT, histogram[form][ERROR_LIMIT + 1]);
+        check(fewest[form] == form_floor[form], form_name[form], fewest[form], form_floor[form]);
+    }
+
+    /* The design review's example, levels numbered from 1 at the window's first bit */
+    preamble_and_mark(512, level);
+    {
+        static const int flips[4] = {4, 6, 15, 16};
+        uint32_t window = window_at(level, 512 - EXAMPLE_GAP - 1);
+        for (int i = 0; i < 4; i++)
+            window ^= 1u << (MARK_BITS - flips[i]);
+        check(window_distance(window, 0, mark_levels) == TWIN_SYNC_MAX_ERR, "distance of the review's example",
+              window_distance(window, 0, mark_levels), TWIN_SYNC_MAX_ERR);
+    }
+
+    printf("mark distance: %s\n", bench.failures > before ? "FAIL" : "PASS");
+    return bench.failures - before;
+}
+
 static int compare_names(const void *a, const void *b)
 {
     return strcmp(*(const char *const *)a, *(const char *const *)b);
@@ -1126,7 +1258,7 @@ int main(int argc, char **argv)
     uint32_t part[ZONE_PARTS];
     char *found[64];
     int count = 0;
-    int failures = 0;
+    int failures = mark_distance_suite() != 0;
 
     if (argc == 1) {
         DIR *dir = opendir(CASE_DIR);
