@@ -440,6 +440,32 @@ Tests
        the RS decoder (probed at ``sector_done``) must equal the twin's entry
        by entry, and the sector must be delivered with the written data and
        at least one corrected symbol.
+   * - b2b_track_delay
+     - Three back-to-back sectors in zones 0, 1, 0 and in zones 1, 0, 1 at
+       +1,000 ppm, with ``zone_sel`` changed in each gap. Each read is made
+       twice on the same sectors and ADC words, with the other zone's
+       ``track_delay`` at 200 and at 24 (or 24 and 200), and ``LOOP_FREQ``,
+       ``EQ_GAIN``, ``EQ_DC`` and ``EQ_TAP`` after the read must equal the
+       twin's and must not change. The first read made again with
+       ``track_delay`` 200 in the read start's zone must change them. All 15
+       sectors are delivered.
+   * - track_delay_low
+     - One sector read five times on the same ADC words at +1,000 ppm with
+       ``track_delay`` 24, 0, 23, 25 and 255. The loop registers must equal
+       the twin's after every read, those of 0 and 23 must equal those of
+       24, and those of 25 must differ.
+   * - acq_limit_edges
+     - Timing loop frozen. ``SYNC_ACQ_LIMIT`` 0, 1 and 175 each give exactly
+       one timeout, no mark and a ``CNT_TIMEOUT`` step of one, with
+       ``STATUS.sync_state`` at WAIT_GATE_LOW after the timeout and at the
+       end of a second sector under the same gate. A limit of 176 ends on
+       the qualification bit (175) and the sector is delivered. A clean read
+       follows.
+   * - sync_window_zero
+     - ``SYNC_WINDOW`` 0 with the timing loop frozen and closed. Each read
+       times out once at the qualification bit, finds no mark and stays in
+       WAIT_GATE_LOW over a second sector, as in acq_limit_edges. A clean
+       read follows.
 
 The fail and erase tests read their sectors under one gate with ready high.
 Every sector must start exactly at c(k_last) + L with ``sts_fail`` as the

@@ -54,6 +54,10 @@
         "s8_block_boundary": return 30_000;
         "ber_point": return 20_000 + 6_000 * longint'(ber_sectors());
         "det_mark_gap": return 20_000 + 6_000 * longint'(DET_GAP_SECTORS);
+        "b2b_track_delay": return 120_000;
+        "track_delay_low": return 60_000;
+        "acq_limit_edges": return 70_000;
+        "sync_window_zero": return 45_000;
         default: return 20_000;
       endcase
     endfunction
@@ -2646,6 +2650,214 @@
         "s8_block_boundary": test_s8_block_boundary();
         "ber_point": test_ber_point();
         "det_mark_gap": test_det_mark_gap();
+        "b2b_track_delay": test_b2b_track_delay();
+        "track_delay_low": test_track_delay_low();
+        "acq_limit_edges": test_acq_limit_edges();
+        "sync_window_zero": test_sync_window_zero();
         default: $fatal(1, "unknown test %s", test_name);
       endcase
+    endtask
+
+    // TRACK DELAY UNDER ONE GATE
+    // Tracking of every sector of a read starts by the track_delay of the read
+    // start's snapshot. A read is repeated on the same sectors and ADC words
+    // with only the other zone's track_delay changed, and the loop registers
+    // after the read must not change. The rate offset keeps the integrator
+    // moving, so that a tracking start shows in LOOP_FREQ.
+    localparam int TRACK_DELAY_FIELD = 208;
+    localparam int TRACK_DELAY_WIDTH = 8;
+    localparam longint TRACK_RISE_WORD = 40_000;
+    localparam real TRACK_PPM = 1000.0;
+
+    typedef logic [13*32-1:0] loop_state_t;  // LOOP_FREQ, EQ_GAIN, EQ_DC, EQ_TAP 0 to 9
+
+    function automatic zone_image_t with_track_delay(zone_image_t image, int delay);
+      image[TRACK_DELAY_FIELD+:TRACK_DELAY_WIDTH] = TRACK_DELAY_WIDTH'(delay);
+      return image;
+    endfunction
+
+    task automatic read_loop_state(output loop_state_t state);
+      logic [31:0] value;
+      reg_read(REG_LOOP_FREQ, value);
+      state[0+:32] = value;
+      reg_read(REG_EQ_GAIN, value);
+      state[32+:32] = value;
+      reg_read(REG_EQ_DC, value);
+      state[64+:32] = value;
+      for (int t = 0; t < 10; t++) begin
+        reg_read(REG_EQ_TAP + 14'(4 * t), value);
+        state[96+32*t+:32] = value;
+      end
+    endtask
+
+    // Reads laid[0] to laid[2] in zones first, other, first.
+    task automatic track_delay_read(int first, int first_delay, int other_delay, output loop_state_t state);
+      zone_image_t cases[2] = '{case_d20, case_d24};
+      int other = 1 - first;
+      int seq;
+      step = $sformatf("zones %0d, %0d, %0d with track_delay %0d, %0d, %0d", first, other, first, first_delay,
+                       other_delay, first_delay);
+      set_zone(first, with_track_delay(with_phase(cases[first], phase_q), first_delay));
+      set_zone(other, with_track_delay(with_phase(cases[other], phase_q), other_delay));
+      begin_read(laid[0], first, phase_q, 8, 0.0, TRACK_RISE_WORD);
+      seq = seq_now();
+      expect_sector(laid[0], seq, first == 0, first);
+      expect_sector(laid[1], seq + 1, other == 0, other);
+      expect_sector(laid[2], seq + 2, first == 0, first);
+      zone_select_at(data_end_cycle(current_read, laid[0]) + 2, other);
+      zone_select_at(data_end_cycle(current_read, laid[1], other) + 2, first);
+      end_read_after(laid[2]);
+      tick(40);
+      check_loop_status(step);
+      read_loop_state(state);
+      $display("cycle %0d: %s, LOOP_FREQ 0x%07x", cycle, step, state[0+:32]);
+    endtask
+
+    task automatic test_b2b_track_delay();
+      loop_state_t first_read;
+      loop_state_t baseline;
+      loop_state_t state;
+      bring_up();
+      mark_start();
+      channel_ppm = TRACK_PPM;
+      lay_sectors(3);
+
+      track_delay_read(0, 24, 200, first_read);
+      track_delay_read(0, 24, 24, state);
+      if (state != first_read) fail("loop registers changed with the track_delay of the back-to-back zone 1");
+
+      track_delay_read(1, 200, 24, baseline);
+      track_delay_read(1, 200, 200, state);
+      if (state != baseline) fail("loop registers changed with the track_delay of the back-to-back zone 0");
+
+      // The first read with the read start's own delay changed must differ,
+      // or the comparisons above prove nothing.
+      track_delay_read(0, 200, 200, state);
+      if (state == first_read) fail("loop registers equal with track_delay 24 and 200 at the read start");
+
+      channel_ppm = 0.0;
+      set_zone(0, with_phase(case_d20, phase_q));
+      set_zone(1, with_phase(case_d24, phase_q));
+      drain();
+      expect_delivered(15);
+      expect_events(EV_SECTOR_END, 15);
+      expect_events(EV_SYNC_TIMEOUT, 0);
+      expect_events(EV_ZONE_ERROR, 0);
+    endtask
+
+    // TRACK DELAY BELOW 24
+    // Tracking starts max(track_delay, 24) words after qualification, so one
+    // sector read on the same ADC words with delays 0 and 23 must leave the
+    // loop registers of delay 24, while 25 must not. Delay 255 is checked
+    // against the twin.
+    task automatic test_track_delay_low();
+      int delays[5] = '{24, 0, 23, 25, 255};
+      loop_state_t state[5];
+      bring_up();
+      mark_start();
+      channel_ppm = TRACK_PPM;
+      lay_sectors(1);
+      foreach (delays[i]) begin
+        int seq;
+        step = $sformatf("track_delay %0d", delays[i]);
+        set_zone(0, with_track_delay(with_phase(case_d20, phase_q), delays[i]));
+        begin_read(laid[0], 0, phase_q, 8, 0.0, TRACK_RISE_WORD);
+        seq = seq_now();
+        expect_sector(laid[0], seq);
+        end_read_after(laid[0]);
+        tick(40);
+        check_loop_status(step);
+        read_loop_state(state[i]);
+        $display("cycle %0d: %s, LOOP_FREQ 0x%07x", cycle, step, state[i][0+:32]);
+      end
+      for (int i = 1; i <= 2; i++)
+        if (state[i] != state[0]) fail($sformatf("loop registers differ between track_delay %0d and 24", delays[i]));
+      if (state[3] == state[0]) fail("loop registers equal with track_delay 25 and 24");
+
+      channel_ppm = 0.0;
+      set_zone(0, with_phase(case_d20, phase_q));
+      drain();
+      expect_delivered(5);
+      expect_events(EV_SYNC_TIMEOUT, 0);
+    endtask
+
+    // TIMEOUT WITH THE GATE HELD OVER A SECOND SECTOR
+    // The sector must time out once and the state must stay WAIT_GATE_LOW
+    // while the next sector goes by.
+    task automatic held_timeout_read();
+      int found_before = all_events[EV_SYNC_FOUND];
+      int timeouts_before = all_events[EV_SYNC_TIMEOUT];
+      int ends_before = all_events[EV_SECTOR_END];
+      longint counted_before = cnt_timeout;
+      lay_sectors(2);
+      begin_read(laid[0], 0, phase_q, 8);
+      wait_event_count(EV_SYNC_TIMEOUT, timeouts_before + 1, 2000, step);
+      tick(4);
+      reg_check(REG_STATUS, 32'h9, {"STATUS after the timeout, ", step});
+      wait_until_cycle(data_end_cycle(current_read, laid[1]) - 40);
+      reg_check(REG_STATUS, 32'h9, {"STATUS at the second sector's end, ", step});
+      end_read_after(laid[1]);
+      if (all_events[EV_SYNC_TIMEOUT] - timeouts_before != 1 || all_events[EV_SYNC_FOUND] != found_before ||
+          all_events[EV_SECTOR_END] != ends_before)
+        fail($sformatf("%s: %0d timeouts, %0d marks, %0d sector ends, expected 1, 0, 0", step,
+                       all_events[EV_SYNC_TIMEOUT] - timeouts_before, all_events[EV_SYNC_FOUND] - found_before,
+                       all_events[EV_SECTOR_END] - ends_before));
+      if (cnt_timeout != counted_before + 1) fail($sformatf("%s: timeout counted %0d times", step, cnt_timeout - counted_before));
+      reg_check(REG_CNT_TIMEOUT, 32'(cnt_timeout), {"CNT_TIMEOUT, ", step});
+    endtask
+
+    // ACQUISITION LIMIT EDGES
+    // A limit of 0 acts as 1, so both end ACQUIRE on read bit 0, long before
+    // the first ready word. With the timing loop frozen the clean preamble
+    // qualifies on read bit 175, so a limit of 176 ends on the qualification
+    // bit and the mark is found, while 175 times out. That read ends two
+    // cycles after the field, because the back-to-back ACQUIRE that follows
+    // would time out within 176 bits of a later gate fall.
+    task automatic test_acq_limit_edges();
+      int limits[3] = '{0, 1, 175};
+      int seq;
+      bring_up();
+      set_loop_cfg(FREEZE_TIMING);
+      mark_start();
+      foreach (limits[i]) begin
+        step = $sformatf("SYNC_ACQ_LIMIT %0d", limits[i]);
+        reg_write(REG_SYNC_ACQ_LIMIT, 32'(limits[i]));
+        held_timeout_read();
+      end
+
+      step = "SYNC_ACQ_LIMIT 176, qualification on its last bit";
+      reg_write(REG_SYNC_ACQ_LIMIT, 32'd176);
+      lay_sectors(1);
+      begin_read(laid[0], 0, phase_q, 8);
+      seq = seq_now();
+      expect_sector(laid[0], seq);
+      end_read_after(laid[0], 2);
+
+      reg_write(REG_SYNC_ACQ_LIMIT, SYNC_ACQ_LIMIT_RESET);
+      set_loop_cfg('0);
+      clean_read();
+      drain();
+      expect_delivered(2);
+      expect_events(EV_SYNC_FOUND, 2);
+      expect_events(EV_SYNC_TIMEOUT, 3);
+    endtask
+
+    // EMPTY SEARCH WINDOW
+    // SYNC_WINDOW 0 leaves no end bit after the qualification bit q, so the
+    // sector times out at q. Read with the timing loop frozen and closed.
+    task automatic test_sync_window_zero();
+      logic [31:0] loop_settings[2] = '{FREEZE_TIMING, 32'h0};
+      bring_up();
+      mark_start();
+      reg_write(REG_SYNC_WINDOW, 32'h0);
+      foreach (loop_settings[i]) begin
+        step = $sformatf("SYNC_WINDOW 0, LOOP_CFG 0x%0x", loop_settings[i]);
+        set_loop_cfg(loop_settings[i]);
+        held_timeout_read();
+      end
+      reg_write(REG_SYNC_WINDOW, SYNC_WINDOW_RESET);
+      clean_read();
+      drain();
+      expect_delivered(1);
+      expect_events(EV_SYNC_TIMEOUT, 2);
     endtask
