@@ -216,4 +216,7 @@ covers the case, or says plainly that nothing covers it yet.
      - low
      - The specification gives four (six in the NRZ forms), checked by an
        exhaustive search over error patterns
-     - Not covered by a test
+     - The twin's self-test (``make test``) searches every window ending
+       before the mark's last bit at the four preamble phases, with up to six
+       level errors, and requires the minimum to be exactly four (six in the
+       NRZ forms)

@@ -695,8 +695,8 @@ four words to the active bank at once. Snapshots read only the active bank.
    * - ``track_delay``
      - 208
      - 8
-     - Words from qualification to tracking, at least 24, taken from the
-       read start's snapshot only
+     - Words from qualification to tracking, taken from the read start's
+       snapshot only. Values below 24 act as 24
    * - ``det_q[m][j]``, m, j = 0..2
      - 256 + 10(3m + j)
      - 10 each
@@ -839,7 +839,9 @@ shows the state (0 to 4 in that order).
 Qualification
    In ACQUIRE, the run length counts consecutive bits of ready words whose
    tentative decision t_k is nonzero and equal to -t_{k-2}. The preamble is
-   qualified at the bit at which the run reaches ``SYNC_QUAL.len``. A bit that
+   qualified at the bit at which the run reaches ``SYNC_QUAL.len``. With a
+   length of 0 the first bit of ACQUIRE's first ready word qualifies, whatever
+   its tentative decision. A bit that
    breaks the rule sets the run to 0, and so does every bit of a word that is
    not ready (t_{k-2} is still the bit's own tentative decision). ACQUIRE lasts
    at most ``SYNC_ACQ_LIMIT`` bits counted from its first bit (bit 0 of the
