@@ -839,11 +839,11 @@ shows the state (0 to 4 in that order).
 Qualification
    In ACQUIRE, the run length counts consecutive bits of ready words whose
    tentative decision t_k is nonzero and equal to -t_{k-2}. The preamble is
-   qualified at the bit at which the run reaches ``SYNC_QUAL.len``. With a
-   length of 0 the first bit of ACQUIRE's first ready word qualifies, whatever
-   its tentative decision. A bit that
-   breaks the rule sets the run to 0, and so does every bit of a word that is
-   not ready (t_{k-2} is still the bit's own tentative decision). ACQUIRE lasts
+   qualified at the bit at which the run reaches ``SYNC_QUAL.len``. A bit
+   that breaks the rule sets the run to 0, and so does every bit of a word
+   that is not ready (t_{k-2} is still the bit's own tentative decision). With
+   a length of 0 the first bit of ACQUIRE's first ready word qualifies,
+   whatever its tentative decision. ACQUIRE lasts
    at most ``SYNC_ACQ_LIMIT`` bits counted from its first bit (bit 0 of the
    read, or k_last + 1 back-to-back), words not ready included, and a
    qualification on the limit's last bit counts. If the preamble is not
