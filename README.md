@@ -125,12 +125,14 @@ The targets below run outside CI. The tools behind each step are listed in
   fails or finds no mark, because a back-to-back acquisition uses no integral
   term. Design and twin agree, so the cause is the specified loop.
 - One of the 2,000 sync-target reads at 24.21 dB (seed 101150, +1,708 ppm)
-  finds its mark with no bit wrong but at a wrong bit. Its cause has not been
-  traced.
+  is framed at the exact bit but decides 18 of its first 256 data bits wrong,
+  and `make sync-target` counts such a read as a miss. Its preamble qualifies
+  late, so acquisition runs on to the mark, and the last acquisition group
+  holds the mark's first bits. Its error moves the phase by about 0.05 bit,
+  and the loop coasts to 0.24 bit before tracking's first correction.
 - After a missed mark, about 9% of reads frame the sector late on a match in
   the data field (4.0e-4 per end bit). The last sector of a read is then
-  aborted rather than timed out. No test makes a mark miss and then frame in
-  the data.
+  aborted rather than timed out (`false_frame_after_miss`, which passes).
 - The first 256 data bits after the mark are decided about 50% worse than
   the middle of the field (1.8e-3 against 1.0e-3 at 24.11 dB), because the
   timing loop coasts from the end of acquisition to tracking's first
