@@ -34,9 +34,7 @@ module tcr_eq
   localparam int unsigned TAP_ACC_W = EQ_COEF_W + ACC_FRAC;
   localparam int unsigned GAIN_ACC_W = EQ_GAIN_W + ACC_FRAC;
   localparam int unsigned DC_ACC_W = EQ_DC_W + ACC_FRAC;
-  localparam int unsigned SIGN_SUM_W = $clog2(LANES) + 2;
-  localparam int unsigned LEVEL_SUM_W = RESP_W + 7;
-  localparam int unsigned STEP_W = LEVEL_SUM_W + ACC_FRAC;
+  localparam int unsigned STEP_W = EQ_LEVEL_SUM_W + ACC_FRAC;
 
   typedef logic signed [TAP_ACC_W-1:0] tap_acc_t;
   typedef logic signed [GAIN_ACC_W+1:0] gain_sum_t;
@@ -56,7 +54,7 @@ module tcr_eq
   endfunction
 
   // An error sum of one word, scaled to accumulator units by 2^(16 - shift).
-  function automatic step_t scaled_step(input logic signed [LEVEL_SUM_W-1:0] value,
+  function automatic step_t scaled_step(input logic signed [EQ_LEVEL_SUM_W-1:0] value,
                                         input logic [ADAPT_SHIFT_W-1:0] shift);
     step_t widened;
     widened = step_t'(value) <<< ACC_FRAC;
@@ -98,9 +96,7 @@ module tcr_eq
   end
 
   // FIELDS
-  // A step shift of zero turns its loop off.
   logic [      SLICE_W-1:0]             slice_thr;
-  logic [ADAPT_SHIFT_W-1:0]             lms_shift;
   logic [ADAPT_SHIFT_W-1:0]             gain_shift;
   logic [ADAPT_SHIFT_W-1:0]             dc_shift;
   logic [    RESP_TAPS-1:0][RESP_W-1:0] resp;
@@ -109,14 +105,12 @@ module tcr_eq
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slice_thr   <= '0;
-      lms_shift   <= '0;
       gain_shift  <= '0;
       dc_shift    <= '0;
       resp        <= '0;
       track_delay <= '0;
     end else if (load_fields) begin
       slice_thr  <= snap.data[F_SLICE_THR+:SLICE_W];
-      lms_shift  <= snap.data[F_LMS_SHIFT+:ADAPT_SHIFT_W];
       gain_shift <= snap.data[F_GAIN_SHIFT+:ADAPT_SHIFT_W];
       dc_shift   <= snap.data[F_DC_SHIFT+:ADAPT_SHIFT_W];
       for (int i = 0; i < RESP_TAPS; i++) begin
@@ -125,6 +119,24 @@ module tcr_eq
       // The tracking delay is a timing field and stays with the read.
       if (in.read_start) begin
         track_delay <= snap.data[F_TRACK_DELAY+:TRACK_DELAY_W];
+      end
+    end
+  end
+
+  // Every tap has its own copy of the LMS shift, because one decoded shift for
+  // all ten taps is a fan-out on the update path. The keep attribute stops
+  // synthesis from joining the copies again. Copy 0 also feeds the zero test
+  // that turns the LMS loop off.
+  (* keep *) logic [ADAPT_SHIFT_W-1:0] tap_shift[EQ_TAPS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < EQ_TAPS; t++) begin
+        tap_shift[t] <= '0;
+      end
+    end else if (load_fields) begin
+      for (int t = 0; t < EQ_TAPS; t++) begin
+        tap_shift[t] <= snap.data[F_LMS_SHIFT+:ADAPT_SHIFT_W];
       end
     end
   end
@@ -157,12 +169,12 @@ module tcr_eq
   assign freeze = freeze_line[ENTRY_DELAY-1];
 
   // LOOP ERRORS
-  logic                          apply_gain;
-  logic                          apply_dc;
-  logic                          apply_lms;
-  logic signed [LEVEL_SUM_W-1:0] gain_error;
-  logic signed [LEVEL_SUM_W-1:0] dc_error;
-  logic signed [ SIGN_SUM_W-1:0] lms_error  [EQ_TAPS];
+  logic                             apply_gain;
+  logic                             apply_dc;
+  logic                             apply_lms;
+  logic signed [EQ_LEVEL_SUM_W-1:0] gain_error;
+  logic signed [EQ_LEVEL_SUM_W-1:0] dc_error;
+  logic signed [ EQ_SIGN_SUM_W-1:0] lms_error  [EQ_TAPS];
 
   tcr_eq_adapt u_adapt (
       .clk            (clk),
@@ -178,9 +190,10 @@ module tcr_eq
       .out_read_start (out.read_start),
       .resp           (resp),
       .track_delay    (track_delay),
+      // a step shift of zero turns its loop off
       .freeze_gain    (freeze.gain || gain_shift == '0),
       .freeze_dc      (freeze.dc || dc_shift == '0),
-      .freeze_lms     (freeze.lms || lms_shift == '0),
+      .freeze_lms     (freeze.lms || tap_shift[0] == '0),
       .det            (det),
       .syncpos        (syncpos),
       .ted            (ted),
@@ -193,23 +206,6 @@ module tcr_eq
   );
 
   // TAP, GAIN AND DC ACCUMULATORS
-  // Every tap has its own copy of the LMS shift, because one decoded shift for
-  // all ten taps is a fan-out on the update path. The keep attribute stops
-  // synthesis from joining the copies again.
-  (* keep *) logic [ADAPT_SHIFT_W-1:0] tap_shift[EQ_TAPS];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int t = 0; t < EQ_TAPS; t++) begin
-        tap_shift[t] <= '0;
-      end
-    end else if (load_fields) begin
-      for (int t = 0; t < EQ_TAPS; t++) begin
-        tap_shift[t] <= snap.data[F_LMS_SHIFT+:ADAPT_SHIFT_W];
-      end
-    end
-  end
-
   // Each entering word takes the update that falls due on it, or the snapshot on
   // its change-over word, and uses the values that result.
   tap_acc_t                     tap_acc_q     [EQ_TAPS];
@@ -218,7 +214,6 @@ module tcr_eq
   logic        [GAIN_ACC_W-1:0] gain_acc_next;
   logic signed [  DC_ACC_W-1:0] dc_acc_q;
   logic signed [  DC_ACC_W-1:0] dc_acc_next;
-  logic signed [ EQ_COEF_W-1:0] tap           [EQ_TAPS];
 
   always_comb begin
     tap_sum_t  tap_sum;
@@ -282,15 +277,10 @@ module tcr_eq
     end
   end
 
-  always_comb begin
-    for (int t = 0; t < EQ_TAPS; t++) begin
-      tap[t] = tap_acc_q[t][TAP_ACC_W-1-:EQ_COEF_W];
-    end
-  end
-
   // Every pair of lanes has its own copy of the taps in use, kept apart in
   // synthesis, because one set drives 80 multipliers.
-  localparam int unsigned TAP_COPIES = LANES / 2;
+  localparam int unsigned LANES_PER_COPY = 2;
+  localparam int unsigned TAP_COPIES = LANES / LANES_PER_COPY;
 
   (* keep *) logic signed [EQ_COEF_W-1:0] lane_tap[TAP_COPIES][EQ_TAPS];
 
@@ -309,7 +299,7 @@ module tcr_eq
   // ADAPTED VALUES
   always_comb begin
     for (int t = 0; t < EQ_TAPS; t++) begin
-      adapt.tap[t] = tap[t];
+      adapt.tap[t] = tap_acc_q[t][TAP_ACC_W-1-:EQ_COEF_W];
     end
   end
 
@@ -317,16 +307,13 @@ module tcr_eq
   assign adapt.dc   = dc_acc_q[DC_ACC_W-1-:EQ_DC_W];
 
   // INPUT WORD AND HISTORY
-  logic                        s0_valid;
-  logic        [    LANES-1:0] s0_gate;
-  logic                        s0_read_start;
-  logic                        s0_sector_start;
-  logic                        s0_read_end;
-  logic        [EQ_GAIN_W-1:0] s0_gain;
-  logic signed [  EQ_DC_W-1:0] s0_dc;
-  logic        [  SLICE_W-1:0] s0_slice;
-  logic signed [ SAMPLE_W-1:0] s0_sample       [  LANES];
-  logic signed [ SAMPLE_W-1:0] s0_history      [HISTORY];  // index 0 is the bit just before lane 0
+  logic                       s0_valid;
+  logic        [   LANES-1:0] s0_gate;
+  logic                       s0_read_start;
+  logic                       s0_sector_start;
+  logic                       s0_read_end;
+  logic signed [SAMPLE_W-1:0] s0_sample       [  LANES];
+  logic signed [SAMPLE_W-1:0] s0_history      [HISTORY];  // index 0 is the bit just before lane 0
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -346,9 +333,6 @@ module tcr_eq
 
   always_ff @(posedge clk) begin
     if (in.valid) begin
-      s0_gain  <= gain_acc_next[GAIN_ACC_W-1-:EQ_GAIN_W];
-      s0_dc    <= dc_acc_next[DC_ACC_W-1-:EQ_DC_W];
-      s0_slice <= load_fields ? snap.data[F_SLICE_THR+:SLICE_W] : slice_thr;
       for (int lane = 0; lane < LANES; lane++) begin
         s0_sample[lane] <= $signed(in.sample[lane]);
       end
@@ -381,10 +365,10 @@ module tcr_eq
       for (int t = 0; t < EQ_TAPS; t++) begin
         if (lane >= t) begin
           fir_sum[lane] = fir_sum[lane] +
-              FIR_W'(tap_product(lane_tap[lane/2][t], s0_sample[lane-t]));
+              FIR_W'(tap_product(lane_tap[lane/LANES_PER_COPY][t], s0_sample[lane-t]));
         end else begin
           fir_sum[lane] = fir_sum[lane] +
-              FIR_W'(tap_product(lane_tap[lane/2][t], s0_history[t-lane-1]));
+              FIR_W'(tap_product(lane_tap[lane/LANES_PER_COPY][t], s0_history[t-lane-1]));
         end
       end
     end
@@ -409,13 +393,15 @@ module tcr_eq
   // The gain has a copy for each lane, kept apart in synthesis, to cut its fan-out.
   (* keep *) logic [EQ_GAIN_W-1:0] s1_gain[LANES];
 
+  // The accumulators and the slicer threshold change only as a word enters,
+  // so here they still hold the values of the word in stage 0.
   always_ff @(posedge clk) begin
     s1_fir <= fir_sum;
     for (int lane = 0; lane < LANES; lane++) begin
-      s1_gain[lane] <= s0_gain;
+      s1_gain[lane] <= adapt.gain;
     end
-    s1_dc    <= s0_dc;
-    s1_slice <= s0_slice;
+    s1_dc    <= adapt.dc;
+    s1_slice <= slice_thr;
   end
 
   // GAIN
@@ -466,7 +452,7 @@ module tcr_eq
   logic signed [SLICE_CMP_W-1:0] slice_pos;
   logic signed [SLICE_CMP_W-1:0] slice_neg;
 
-  assign slice_pos = $signed({2'b00, s2_slice});
+  assign slice_pos = SLICE_CMP_W'(s2_slice);
   assign slice_neg = -slice_pos;
 
   always_comb begin

@@ -1,10 +1,7 @@
 // Error terms of the equalizer's gain, DC and LMS loops and of the tracking phase detector.
 module tcr_eq_adapt
   import tcr_pkg::*;
-#(
-    localparam int unsigned SIGN_SUM_W = $clog2(LANES) + 2,  // sum of eight signs
-    localparam int unsigned LEVEL_SUM_W = RESP_W + 7  // sum of eight errors
-) (
+(
     input logic clk,
     input logic rst_n,
     // equalizer input words
@@ -31,27 +28,24 @@ module tcr_eq_adapt
     output logic apply_gain,
     output logic apply_dc,
     output logic apply_lms,
-    output logic signed [LEVEL_SUM_W-1:0] gain_error,
-    output logic signed [LEVEL_SUM_W-1:0] dc_error,
-    output logic signed [SIGN_SUM_W-1:0] lms_error[EQ_TAPS]
+    output logic signed [EQ_LEVEL_SUM_W-1:0] gain_error,
+    output logic signed [EQ_LEVEL_SUM_W-1:0] dc_error,
+    output logic signed [EQ_SIGN_SUM_W-1:0] lms_error[EQ_TAPS]
 );
 
-  localparam int unsigned ADAPT_LAG = 20;  // words from an error's word to its use
   localparam int unsigned TRACK_DELAY_MIN = 24;  // qualification to tracking, words
   localparam int unsigned LOOP_START = 4;  // detection word to the first gain and DC word
   localparam int unsigned LMS_SKIP = 4;  // first data word to the first LMS word
   localparam int unsigned QUAL_LAG = 3;  // detector word to its qualification pulse
-  localparam int unsigned WORD_SLOTS = 16;
-  localparam int unsigned SLOT_W = $clog2(WORD_SLOTS);
-  localparam int unsigned FIFO_DEPTH = 16;
-  localparam int unsigned PTR_W = $clog2(FIFO_DEPTH);
+  localparam int unsigned SLOT_W = $clog2(EQ_WORD_SLOTS);
+  localparam int unsigned PTR_W = $clog2(EQ_RESULT_DEPTH);
+  localparam int unsigned FILL_W = PTR_W + 1;
   localparam int unsigned SPAN = RESP_TAPS - 1;  // earlier decisions in an expected sample
   localparam int unsigned HISTORY = LANES + SPAN;
   localparam int unsigned Y_SPAN = 2 * LANES + 1;  // signs of bits 8w - 9 to 8w + 7
   localparam int unsigned EXPECT_W = RESP_W + 3;
   localparam int unsigned ERROR_W = EXPECT_W + 1;
   localparam int unsigned PRODUCT_W = EQ_W + EXPECT_W;
-  localparam int unsigned LANE_SHIFT = $clog2(LANES);
 
   typedef logic signed [EXPECT_W-1:0] expect_t;
   typedef logic signed [ERROR_W-1:0] error_t;
@@ -97,8 +91,8 @@ module tcr_eq_adapt
 
   // SAMPLE SIGNS AND EQUALIZED WORDS
   // Both wait here for the detector's decisions on their word.
-  sign_t                  ysign_q[WORD_SLOTS][LANES];
-  logic signed [EQ_W-1:0] z_q    [WORD_SLOTS][LANES];
+  sign_t                  ysign_q[EQ_WORD_SLOTS][LANES];
+  logic signed [EQ_W-1:0] z_q    [EQ_WORD_SLOTS][LANES];
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
@@ -145,6 +139,7 @@ module tcr_eq_adapt
     end
   end
 
+  assign ted.track_word = track_word_q;
   assign qualified = syncpos.qualified && qual_valid_q[QUAL_LAG-1];
   assign track_start = qual_word_q[QUAL_LAG-1] + ((track_delay < TRACK_DELAY_W'(TRACK_DELAY_MIN)) ?
       WORD_IDX_W'(TRACK_DELAY_MIN) : WORD_IDX_W'(track_delay));
@@ -162,7 +157,6 @@ module tcr_eq_adapt
       lms_first_q    <= '0;
       lms_last_q     <= '0;
       ted.track_set  <= 1'b0;
-      ted.track_word <= '0;
     end else begin
       ted.track_set <= qualified;
       if (in_valid && in_sector_start) begin
@@ -183,17 +177,15 @@ module tcr_eq_adapt
           track_known_q  <= 1'b1;
           track_word_q   <= track_start;
           track_closed_q <= 1'b0;
-          ted.track_word <= track_start;
         end else if (in_valid && in_sector_start) begin
           track_closed_q <= 1'b1;
           track_end_q    <= in_index;
         end
         if (syncpos.found) begin
           field_known_q <= 1'b1;
-          lms_first_q <= WORD_IDX_W'((syncpos.first_bit + BIT_IDX_W'(LANES - 1)) >> LANE_SHIFT)
+          lms_first_q <= WORD_IDX_W'((syncpos.first_bit + BIT_IDX_W'(LANES - 1)) >> LANE_W)
               + WORD_IDX_W'(LMS_SKIP);
-          lms_last_q <= WORD_IDX_W'((syncpos.first_bit + BIT_IDX_W'(FIELD_BITS)) >> LANE_SHIFT)
-              - 1'b1;
+          lms_last_q <= WORD_IDX_W'((syncpos.first_bit + BIT_IDX_W'(FIELD_BITS)) >> LANE_W) - 1'b1;
         end
       end
     end
@@ -345,12 +337,12 @@ module tcr_eq_adapt
 
   // STAGE C: SUMS OVER THE WORD
   typedef struct packed {
-    logic [TED_TAG_W-1:0]               tag;
-    logic                               ready;
-    logic                               lms;
-    logic signed [LEVEL_SUM_W-1:0]      gain;
-    logic signed [LEVEL_SUM_W-1:0]      dc;
-    logic [EQ_TAPS-1:0][SIGN_SUM_W-1:0] lms_sum;
+    logic [TED_TAG_W-1:0]                  tag;
+    logic                                  ready;
+    logic                                  lms;
+    logic signed [EQ_LEVEL_SUM_W-1:0]      gain;
+    logic signed [EQ_LEVEL_SUM_W-1:0]      dc;
+    logic [EQ_TAPS-1:0][EQ_SIGN_SUM_W-1:0] lms_sum;
   } result_t;
 
   logic signed [TED_ERROR_W-1:0] track_sum;
@@ -359,7 +351,7 @@ module tcr_eq_adapt
   result_t                       c_result;
 
   always_comb begin
-    logic signed [SIGN_SUM_W-1:0] lms_sum;
+    logic signed [EQ_SIGN_SUM_W-1:0] lms_sum;
     track_sum    = '0;
     result.tag   = b_tag;
     result.ready = b_ready;
@@ -368,15 +360,15 @@ module tcr_eq_adapt
     result.dc    = '0;
     for (int i = 0; i < LANES; i++) begin
       track_sum = track_sum + TED_ERROR_W'(b_late[i]) - TED_ERROR_W'(b_early[i]);
-      result.dc = result.dc + LEVEL_SUM_W'(b_error[i]);
+      result.dc = result.dc + EQ_LEVEL_SUM_W'(b_error[i]);
     end
     for (int i = 0; i < LANES; i++) begin
-      result.gain = result.gain + LEVEL_SUM_W'(b_gain[i]);
+      result.gain = result.gain + EQ_LEVEL_SUM_W'(b_gain[i]);
     end
     for (int t = 0; t < EQ_TAPS; t++) begin
       lms_sum = '0;
       for (int i = 0; i < LANES; i++) begin
-        lms_sum = lms_sum + SIGN_SUM_W'(b_sign[i] * b_ysign[i+LANES+1-t]);
+        lms_sum = lms_sum + EQ_SIGN_SUM_W'(b_sign[i] * b_ysign[i+LANES+1-t]);
       end
       result.lms_sum[t] = lms_sum;
     end
@@ -387,22 +379,22 @@ module tcr_eq_adapt
       c_valid         <= 1'b0;
       c_result        <= '0;
       ted.error_valid <= 1'b0;
-      ted.error_tag   <= '0;
       ted.error       <= '0;
     end else begin
       c_valid         <= b_valid;
       c_result        <= result;
       ted.error_valid <= b_valid && b_track && b_ready;
-      ted.error_tag   <= b_tag;
       ted.error       <= track_sum;
     end
   end
 
+  assign ted.error_tag = c_result.tag;
+
   // RESULT QUEUE
-  result_t                  fifo_q   [FIFO_DEPTH];
+  result_t                  queue_q  [EQ_RESULT_DEPTH];
   logic    [     PTR_W-1:0] head_q;
   logic    [     PTR_W-1:0] tail_q;
-  logic    [       PTR_W:0] fill_q;
+  logic    [    FILL_W-1:0] fill_q;
   logic                     push;
   logic                     pop;
   logic    [WORD_IDX_W-1:0] due_word;
@@ -411,7 +403,7 @@ module tcr_eq_adapt
 
   // Results of words after the read's last word minus the lag never fall due.
   assign push     = c_valid && !ended_q;
-  assign due_word = in_index - WORD_IDX_W'(ADAPT_LAG);
+  assign due_word = in_index - WORD_IDX_W'(EQ_ADAPT_LAG);
   assign pop      = in_valid && !in_read_start && fill_q != '0 && head.tag == TED_TAG_W'(due_word);
 
   // Results of the previous read are dropped at word 0; its last detector words
@@ -432,13 +424,13 @@ module tcr_eq_adapt
       if (pop) begin
         head_q <= head_q + 1'b1;
       end
-      fill_q <= fill_q + (PTR_W + 1)'(push) - (PTR_W + 1)'(pop);
+      fill_q <= fill_q + FILL_W'(push) - FILL_W'(pop);
     end
   end
 
   always_ff @(posedge clk) begin
     if (push) begin
-      fifo_q[tail_q] <= c_result;
+      queue_q[tail_q] <= c_result;
     end
   end
 
@@ -446,10 +438,10 @@ module tcr_eq_adapt
   // out of the accumulator update. It is loaded from the next entry on a pop,
   // or from the pushed result when that becomes the head.
   always_ff @(posedge clk) begin
-    if (push && (fill_q == '0 || (pop && fill_q == (PTR_W + 1)'(1)))) begin
+    if (push && (fill_q == '0 || (pop && fill_q == FILL_W'(1)))) begin
       head <= c_result;
     end else if (pop) begin
-      head <= fifo_q[head_q+1'b1];
+      head <= queue_q[head_q+1'b1];
     end
   end
 

@@ -182,4 +182,11 @@ package tcr_pkg;
     SYNC_WAIT_GATE_LOW = 3'd4
   } sync_state_e;
 
+  // EQUALIZER LOOPS
+  localparam int unsigned EQ_ADAPT_LAG = 20;  // words from an error's word to its use
+  localparam int unsigned EQ_RESULT_DEPTH = 16;  // loop results waiting for their word
+  localparam int unsigned EQ_WORD_SLOTS = 16;  // words waiting for their decisions
+  localparam int unsigned EQ_SIGN_SUM_W = $clog2(LANES) + 2;  // sum of eight signs
+  localparam int unsigned EQ_LEVEL_SUM_W = RESP_W + 7;  // sum of eight level errors
+
 endpackage
