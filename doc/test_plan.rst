@@ -481,6 +481,19 @@ Tests
        times out once at the qualification bit, finds no mark and stays in
        WAIT_GATE_LOW over a second sector, as in acq_limit_edges. A clean
        read follows.
+   * - qual_len_zero
+     - ``SYNC_QUAL.len`` 0 with the timing loop frozen. The read starts in a
+       run of 64 bits ahead of the preamble, so read bit 128, the first bit of
+       the first ready word, breaks the alternation rule on the written track
+       (no transition within 8 bits of it) and qualifies all the same. The
+       preamble starts on read bit 144. With ``SYNC_WINDOW`` set so that the
+       mark ends on q + window, the mark is found and D and ``SYNC_POS`` must
+       be the written one. With a window one bit shorter, there is exactly one
+       timeout, no mark, ``STATUS.sync_state`` at WAIT_GATE_LOW and a
+       ``CNT_TIMEOUT`` step of one. A design that qualified on the first bit
+       following the rule would find the mark in the second read, and one
+       that qualified on read bit 0 would time out in the first. A clean read
+       follows.
 
 The fail and erase tests read their sectors under one gate with ready high.
 Every sector must start exactly at c(k_last) + L with ``sts_fail`` as the

@@ -59,6 +59,7 @@
         "track_delay_low": return 60_000;
         "acq_limit_edges": return 70_000;
         "sync_window_zero": return 45_000;
+        "qual_len_zero": return 35_000;
         default: return 20_000;
       endcase
     endfunction
@@ -2815,6 +2816,7 @@
         "track_delay_low": test_track_delay_low();
         "acq_limit_edges": test_acq_limit_edges();
         "sync_window_zero": test_sync_window_zero();
+        "qual_len_zero": test_qual_len_zero();
         default: $fatal(1, "unknown test %s", test_name);
       endcase
     endtask
@@ -3021,4 +3023,129 @@
       drain();
       expect_delivered(1);
       expect_events(EV_SYNC_TIMEOUT, 2);
+    endtask
+
+    // QUALIFICATION LENGTH 0
+    // With SYNC_QUAL.len 0 the first bit of the first ready word qualifies
+    // whatever its tentative decision. The read starts in a run ahead of the
+    // preamble, so that bit breaks the alternation rule, and a design that
+    // waited for one bit following the rule would qualify at least a bit
+    // later. The mark then ends on q + SYNC_WINDOW in one read and on
+    // q + SYNC_WINDOW + 1 in the other.
+    localparam longint QUAL_ZERO_BIT = 128;  // first bit of word DET_READY_READ
+    localparam int QUAL_ZERO_RUN = 64;
+    localparam int QUAL_ZERO_AHEAD = 16;  // run bits from the qualification bit to the preamble
+    localparam int QUAL_ZERO_SPAN = 8;  // run bits kept on either side of the qualification bit
+
+    // Track level under read bit k of a read whose bit 0 decides first_track.
+    function automatic int level_at_read_bit(longint first_track, longint k);
+      return tcr_chan_track_level(first_track + k - longint'(zone_delay[0]));
+    endfunction
+
+    task automatic qual_zero_timeout_read(int start, int lead);
+      int found_before = all_events[EV_SYNC_FOUND];
+      int timeouts_before = all_events[EV_SYNC_TIMEOUT];
+      int twin_found = tcr_twin_event_count(EV_SYNC_FOUND);
+      int twin_timeouts = tcr_twin_event_count(EV_SYNC_TIMEOUT);
+      longint counted_before = cnt_timeout;
+      longint give_up;
+
+      begin_read(start, 0, phase_q, lead);
+      give_up = gate_rise_at + 2000;
+      while (all_events[EV_SYNC_FOUND] == found_before && all_events[EV_SYNC_TIMEOUT] == timeouts_before) begin
+        if (cycle > give_up) $fatal(1, "watchdog: %s gave neither a mark nor a timeout", step);
+        @(posedge clk);
+      end
+      tick(4);
+      reg_check(REG_STATUS, 32'h9, {"STATUS after the timeout, ", step});
+      schedule_fall(cycle + 40);
+      wait_idle();
+
+      if (all_events[EV_SYNC_TIMEOUT] - timeouts_before != 1 || all_events[EV_SYNC_FOUND] != found_before)
+        fail($sformatf("%s: %0d timeouts and %0d marks, expected 1 and 0", step,
+                       all_events[EV_SYNC_TIMEOUT] - timeouts_before, all_events[EV_SYNC_FOUND] - found_before));
+      if (tcr_twin_event_count(EV_SYNC_TIMEOUT) - twin_timeouts != 1 ||
+          tcr_twin_event_count(EV_SYNC_FOUND) != twin_found)
+        fail($sformatf("%s: twin gave %0d timeouts and %0d marks, the specified q gives 1 and 0", step,
+                       tcr_twin_event_count(EV_SYNC_TIMEOUT) - twin_timeouts,
+                       tcr_twin_event_count(EV_SYNC_FOUND) - twin_found));
+      if (cnt_timeout != counted_before + 1)
+        fail($sformatf("%s: timeout counted %0d times", step, cnt_timeout - counted_before));
+      reg_check(REG_CNT_TIMEOUT, 32'(cnt_timeout), {"CNT_TIMEOUT, ", step});
+    endtask
+
+    task automatic test_qual_len_zero();
+      int start;
+      int sector;
+      int lead;
+      int mark;
+      int seq;
+      longint first_track;
+      longint mark_end;
+      longint window;
+      longint rule_bit = -1;
+      bring_up();
+      set_loop_cfg(FREEZE_TIMING);
+      reg_write(REG_SYNC_QUAL, 32'h0);
+      mark_start();
+
+      // LAYOUT
+      // The first sector only gives the read a reference. Read bit 0 falls
+      // in the gap after it, and the qualification bit in the run.
+      void'(tcr_chan_add_gap(400));
+      start = tcr_chan_add_sector(512, rng.data_seed());
+      void'(tcr_chan_add_gap(64));
+      void'(tcr_chan_add_run(QUAL_ZERO_RUN));
+      sector = tcr_chan_add_sector(512, rng.data_seed());
+      void'(tcr_chan_add_gap(3000));
+      first_track = tcr_chan_sector_bit(sector, 0) + longint'(zone_delay[0]) - QUAL_ZERO_BIT -
+          longint'(QUAL_ZERO_AHEAD);
+      lead = int'(first_track - tcr_chan_sector_bit(start, 0));
+      mark_end = tcr_chan_sector_bit(sector, 2) - 1 - first_track + longint'(zone_delay[0]);
+      window = mark_end - QUAL_ZERO_BIT;
+
+      // WRITTEN TRACK
+      for (longint k = QUAL_ZERO_BIT - QUAL_ZERO_SPAN; k <= QUAL_ZERO_BIT + QUAL_ZERO_SPAN; k++)
+        if (level_at_read_bit(first_track, k) != level_at_read_bit(first_track, QUAL_ZERO_BIT))
+          fail($sformatf("read bit %0d has a transition within %0d bits of read bit %0d", k, QUAL_ZERO_SPAN,
+                         QUAL_ZERO_BIT));
+      for (longint k = QUAL_ZERO_BIT; k <= mark_end && rule_bit < 0; k++)
+        if (level_at_read_bit(first_track, k) != level_at_read_bit(first_track, k - 2)) rule_bit = k;
+      for (longint e = QUAL_ZERO_BIT + 1; e < mark_end; e++)
+        if (written_mark_distance(first_track + e - longint'(zone_delay[0])) <= MARK_ERRORS_FOUND)
+          fail($sformatf("written track matches the mark at read bit %0d, ahead of its end on %0d", e, mark_end));
+      if (written_mark_distance(first_track + mark_end - longint'(zone_delay[0])) != 0)
+        fail($sformatf("mark not written at read bit %0d", mark_end));
+      $display("q on read bit %0d, first written bit following the rule %0d, mark ends on %0d, window %0d",
+               QUAL_ZERO_BIT, rule_bit, mark_end, window);
+
+      step = "SYNC_QUAL.len 0, mark on the last window bit";
+      reg_write(REG_SYNC_WINDOW, 32'(window));
+      mark = tcr_twin_event_count(EV_SYNC_FOUND);
+      begin_read(start, 0, phase_q, lead);
+      if (read_bit(current_read, tcr_chan_sector_bit(sector, 2), 0) != mark_end + 1)
+        fail($sformatf("read geometry puts D on %0d, layout on %0d",
+                       read_bit(current_read, tcr_chan_sector_bit(sector, 2), 0), mark_end + 1));
+      seq = seq_now();
+      expect_sector(sector, seq);
+      end_read_after(sector);
+      if (tcr_twin_event_count(EV_SYNC_FOUND) != mark + 1) fail("twin found no mark with the window ending on it");
+      else if (tcr_twin_sector_first_bit(mark) != mark_end + 1)
+        fail($sformatf("twin D %0d, expected %0d", tcr_twin_sector_first_bit(mark), mark_end + 1));
+      reg_check(REG_SYNC_POS, 32'(mark_end + 1), "SYNC_POS with the mark on the last window bit");
+
+      step = "SYNC_QUAL.len 0, mark one bit past the window";
+      reg_write(REG_SYNC_WINDOW, 32'(window - 1));
+      qual_zero_timeout_read(start, lead);
+
+      reg_write(REG_SYNC_QUAL, SYNC_QUAL_RESET);
+      reg_write(REG_SYNC_WINDOW, SYNC_WINDOW_RESET);
+      set_loop_cfg('0);
+      clean_read();
+      drain();
+      expect_delivered(2);
+      expect_events(EV_SYNC_FOUND, 2);
+      expect_events(EV_SYNC_TIMEOUT, 1);
+      expect_events(EV_ABORT, 0);
+      expect_events(EV_SECTOR_END, 2);
     endtask
