@@ -18,6 +18,7 @@ module tcr_moddec
   localparam int unsigned HOLD_W = $clog2(BLOCK_SYMS + 1);
   localparam int unsigned IL_W = $clog2(INTERLEAVES);
   localparam logic [SYM_IDX_W-1:0] LAST_SYM = SYM_IDX_W'(SECTOR_SYMS - 1);
+  localparam logic [NIBBLE_W:0] INVALID_WORD = {1'b1, NIBBLE_W'(0)};
 
   typedef logic [CW_W-1:0] cw_t;
   typedef logic [LANE_COUNT_W-1:0] pos_t;
@@ -27,7 +28,6 @@ module tcr_moddec
     return (b < a) ? b : a;
   endfunction
 
-  // Nibble of a codeword sent MSB first. Bit 4 flags a word outside the code table.
   // EDC syndrome after one more block bit
   function automatic logic [EDC_SYN_W-1:0] edc_shift(input logic [EDC_SYN_W-1:0] syndrome,
                                                      input logic bit_value);
@@ -36,26 +36,31 @@ module tcr_moddec
     return next[EDC_SYN_W] ? next[EDC_SYN_W-1:0] ^ EDC_POLY[EDC_SYN_W-1:0] : next[EDC_SYN_W-1:0];
   endfunction
 
+  // Nibble of a codeword sent MSB first. The top bit flags a word outside the code table.
+  // Every item assigns a result and the function returns once, because Verilator counts
+  // no line coverage on a case item that is a return.
   function automatic logic [NIBBLE_W:0] decode_word(input cw_t word);
+    logic [NIBBLE_W:0] nibble;
     case (word)
-      5'b00001: return 5'd0;
-      5'b00010: return 5'd1;
-      5'b00100: return 5'd2;
-      5'b00101: return 5'd3;
-      5'b00110: return 5'd4;
-      5'b01000: return 5'd5;
-      5'b01001: return 5'd6;
-      5'b01010: return 5'd7;
-      5'b01100: return 5'd8;
-      5'b01101: return 5'd9;
-      5'b10000: return 5'd10;
-      5'b10001: return 5'd11;
-      5'b10010: return 5'd12;
-      5'b10100: return 5'd13;
-      5'b10101: return 5'd14;
-      5'b10110: return 5'd15;
-      default:  return 5'b10000;
+      5'b00001: nibble = 5'd0;
+      5'b00010: nibble = 5'd1;
+      5'b00100: nibble = 5'd2;
+      5'b00101: nibble = 5'd3;
+      5'b00110: nibble = 5'd4;
+      5'b01000: nibble = 5'd5;
+      5'b01001: nibble = 5'd6;
+      5'b01010: nibble = 5'd7;
+      5'b01100: nibble = 5'd8;
+      5'b01101: nibble = 5'd9;
+      5'b10000: nibble = 5'd10;
+      5'b10001: nibble = 5'd11;
+      5'b10010: nibble = 5'd12;
+      5'b10100: nibble = 5'd13;
+      5'b10101: nibble = 5'd14;
+      5'b10110: nibble = 5'd15;
+      default:  nibble = INVALID_WORD;
     endcase
+    return nibble;
   endfunction
 
   // ALIGNMENT

@@ -29,8 +29,7 @@ module tcr_moddec_erase
   } rank_t;
 
   function automatic rank_t worse(input rank_t a, input rank_t b);
-    if ({b.valid, b.score, b.pos} > {a.valid, a.score, a.pos}) return b;
-    return a;
+    return ({b.valid, b.score, b.pos} > {a.valid, a.score, a.pos}) ? b : a;
   endfunction
 
   function automatic rank_t worst_of_four(input rank_t a, input rank_t b, input rank_t c,
