@@ -12,6 +12,7 @@ module tcr_moddec
   localparam int unsigned ACC_W = CW_W - 1 + LANES;  // 4 leftover and 8 new bits
   localparam int unsigned CNT_W = $clog2(ACC_W + 1);
   localparam int unsigned CW_PER_WORD = 2;
+  localparam int unsigned WORDS_OUT_W = $clog2(CW_PER_WORD + 1);
   localparam int unsigned BLOCK_NIBBLES = EDC_BLOCK_WORDS;
   localparam int unsigned BLOCK_BITS = BLOCK_NIBBLES * NIBBLE_W;
   localparam int unsigned CW_IDX_W = $clog2(BLOCK_NIBBLES + 1);
@@ -160,7 +161,7 @@ module tcr_moddec
   rel_t [      ACC_W-1:0] joined_rel;
   logic [      CNT_W-1:0] joined_count;
   logic [      CNT_W-1:0] kept;
-  logic [            1:0] words_out;
+  logic [WORDS_OUT_W-1:0] words_out;
   rel_t [CW_PER_WORD-1:0] word_rel;
 
   always_comb begin
@@ -173,14 +174,14 @@ module tcr_moddec
     joined_nrz   = (a1_first ? '0 : acc_nrz_q) | (ACC_W'(a1_nrz) << base);
     joined_rel   = (a1_first ? '0 : acc_rel_q) | ((REL_W * ACC_W)'(a1_rel) << (REL_W * base));
     joined_count = base + CNT_W'(a1_count);
-    if (joined_count >= CNT_W'(2 * CW_W)) begin
-      words_out = 2'd2;
-      kept      = joined_count - CNT_W'(2 * CW_W);
+    if (joined_count >= CNT_W'(CW_PER_WORD * CW_W)) begin
+      words_out = WORDS_OUT_W'(CW_PER_WORD);
+      kept      = joined_count - CNT_W'(CW_PER_WORD * CW_W);
     end else if (joined_count >= CNT_W'(CW_W)) begin
-      words_out = 2'd1;
+      words_out = WORDS_OUT_W'(1);
       kept      = joined_count - CNT_W'(CW_W);
     end else begin
-      words_out = 2'd0;
+      words_out = '0;
       kept      = joined_count;
     end
 
@@ -211,7 +212,9 @@ module tcr_moddec
       end else if (a1_valid) begin
         acc_count_q <= kept;
       end
-      c2_valid <= a1_valid ? {words_out == 2'd2, words_out != 2'd0} : '0;
+      for (int w = 0; w < CW_PER_WORD; w++) begin
+        c2_valid[w] <= a1_valid && words_out > WORDS_OUT_W'(w);
+      end
       c2_first <= a1_first;
       c2_abort <= a1_abort;
     end
@@ -220,12 +223,12 @@ module tcr_moddec
   always_ff @(posedge clk) begin
     if (a1_valid) begin
       case (words_out)
-        2'd2: begin
-          acc_nrzi_q <= joined_nrzi >> (2 * CW_W);
-          acc_nrz_q  <= joined_nrz >> (2 * CW_W);
-          acc_rel_q  <= joined_rel >> (REL_W * 2 * CW_W);
+        WORDS_OUT_W'(CW_PER_WORD): begin
+          acc_nrzi_q <= joined_nrzi >> (CW_PER_WORD * CW_W);
+          acc_nrz_q  <= joined_nrz >> (CW_PER_WORD * CW_W);
+          acc_rel_q  <= joined_rel >> (REL_W * CW_PER_WORD * CW_W);
         end
-        2'd1: begin
+        WORDS_OUT_W'(1): begin
           acc_nrzi_q <= joined_nrzi >> CW_W;
           acc_nrz_q  <= joined_nrz >> CW_W;
           acc_rel_q  <= joined_rel >> (REL_W * CW_W);
@@ -334,8 +337,8 @@ module tcr_moddec
   end
 
   // SYMBOL SCORES
-  // Symbol j of a block takes block bits 10j to 10j + 9, so it meets the three
-  // codewords of nibbles 10j / 4 to (10j + 9) / 4.
+  // Symbol j of a block takes the block's data bits 10j to 10j + 9, so it meets
+  // the three codewords of nibbles 10j / 4 to (10j + 9) / 4.
   logic [BLOCK_SYMS-1:0] load_invalid;
   rel_t [BLOCK_SYMS-1:0] load_score;
 
