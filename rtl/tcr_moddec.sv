@@ -363,7 +363,7 @@ module tcr_moddec
   logic                  hold_after_fail_q;  // the block before the held one failed
   logic                  last_fail_q;  // latest block checked in this sector failed
   logic [    HOLD_W-1:0] hold_count_q;
-  logic [ SYM_IDX_W-1:0] sym_idx_q;
+  logic [ SYM_IDX_W-1:0] release_index_q;
   logic                  release_sym;
   logic                  release_first;
   logic                  release_edc;
@@ -381,11 +381,11 @@ module tcr_moddec
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      hold_count_q <= '0;
-      sym_idx_q    <= '0;
+      hold_count_q    <= '0;
+      release_index_q <= '0;
     end else if (c2_abort) begin
-      hold_count_q <= '0;
-      sym_idx_q    <= '0;
+      hold_count_q    <= '0;
+      release_index_q <= '0;
     end else begin
       if (load) begin
         hold_count_q <= HOLD_W'(BLOCK_SYMS);
@@ -393,7 +393,7 @@ module tcr_moddec
         hold_count_q <= hold_count_q - 1'b1;
       end
       if (release_sym) begin
-        sym_idx_q <= (sym_idx_q == LAST_SYM) ? '0 : sym_idx_q + 1'b1;
+        release_index_q <= (release_index_q == LAST_SYM) ? '0 : release_index_q + 1'b1;
       end
     end
   end
@@ -446,7 +446,7 @@ module tcr_moddec
 
   always_ff @(posedge clk) begin
     sym_value_q <= hold_data_q[BLOCK_BITS-1-:SYM_W];
-    sym_index_q <= sym_idx_q;
+    sym_index_q <= release_index_q;
     sym_score_q <= release_score;
     sym_cand_q  <= release_cand;
   end
