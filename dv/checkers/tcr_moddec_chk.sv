@@ -1,106 +1,120 @@
 // Invariants of the modulation decoder, bound into tcr_moddec.
 module tcr_moddec_chk
   import tcr_pkg::*;
-(
-    input logic                                                                clk,
-    input logic                                                                rst_n,
-    input logic                                                                in_valid,
-    input logic                                                                in_first,
-    input logic                                                                in_last,
-    input logic                                                                in_abort,
-    input logic [       $clog2(CW_W+LANES)-1:0]                                acc_count_q,
-    input logic [$clog2(EDC_BLOCK_WORDS+1)-1:0]                                cw_idx_q,
-    input logic                                                                load,
-    input logic                                                                load_fail,
-    input logic [     $clog2(BLOCK_SYMS+1)-1:0]                                hold_count_q,
-    input logic                                                                sym_valid,
-    input logic [                SYM_IDX_W-1:0]                                sym_index,
-    input logic [                    REL_W-1:0]                                sym_score,
-    input logic                                                                sym_cand,
-    input logic                                                                sector_done,
-    input logic                                                                sector_abort,
-    input logic [              INTERLEAVES-1:0][ERASE_CNT_W-1:0]               erase_count,
-    input logic [              INTERLEAVES-1:0][  ERASE_MAX-1:0][RS_POS_W-1:0] erase_pos,
-    input logic [              ERASE_CNT_W-1:0]                                cap,
-    input logic [                    REL_W-1:0]                                thr_edc,
-    input logic                                                                list_clear
+#(
+    parameter int unsigned ACC_COUNT_W = $clog2(CW_W + LANES),
+    parameter int unsigned CW_IDX_W = $clog2(EDC_BLOCK_WORDS + 1),
+    parameter int unsigned HOLD_W = $clog2(BLOCK_SYMS + 1)
+) (
+    input logic                                                  clk,
+    input logic                                                  rst_n,
+    input logic                                                  in_valid,
+    input logic                                                  in_first,
+    input logic                                                  in_last,
+    input logic                                                  in_abort,
+    input logic [      LANES-1:0]                                data_mask,
+    input logic [ACC_COUNT_W-1:0]                                acc_count_q,
+    input logic                                                  decode_first,
+    input logic [   CW_IDX_W-1:0]                                cw_idx_q,
+    input logic                                                  load,
+    input logic                                                  load_fail,
+    input logic [     HOLD_W-1:0]                                hold_count_q,
+    input logic                                                  release_first,
+    input logic [  SYM_IDX_W-1:0]                                release_index_q,
+    input logic                                                  sym_valid,
+    input logic [  SYM_IDX_W-1:0]                                sym_index,
+    input logic [      REL_W-1:0]                                sym_score,
+    input logic                                                  sym_cand,
+    input logic                                                  sector_done,
+    input logic                                                  sector_abort,
+    input logic [INTERLEAVES-1:0][ERASE_CNT_W-1:0]               erase_count,
+    input logic [INTERLEAVES-1:0][  ERASE_MAX-1:0][RS_POS_W-1:0] erase_pos,
+    input logic [ERASE_CNT_W-1:0]                                cap,
+    input logic [      REL_W-1:0]                                thr_edc,
+    input logic                                                  list_clear
 );
 
-  localparam int unsigned DONE_LIMIT = 40;
   localparam int unsigned IL_W = $clog2(INTERLEAVES);
   localparam int unsigned BLOCK_SYM_W = $clog2(BLOCK_SYMS);
+  localparam int unsigned SYM_COUNT_W = SYM_IDX_W + 1;
   localparam int unsigned SPACING = INTERLEAVES - 1;  // idle cycles of a list after an offer
+  localparam int unsigned SEARCH_STAGES = 3;  // registered stages of the worst-entry search
+  localparam int unsigned ABORT_DELAY = 3;  // input, alignment and codeword stages
+  // The last block is loaded two cycles after the last word, its symbols leave
+  // from the fourth cycle on, and sector_done follows the last one.
+  localparam int unsigned DONE_DELAY = BLOCK_SYMS + 4;
 
   // SECTOR TRACKING
-  logic                 active_q;
-  logic                 seen_q;
-  logic [SYM_IDX_W-1:0] last_index_q;
-  logic [  SYM_IDX_W:0] count_q;
+  logic                   active_q;
+  logic                   seen_q;
+  logic [  SYM_IDX_W-1:0] last_index_q;
+  logic [SYM_COUNT_W-1:0] sym_count_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       active_q     <= 1'b0;
       seen_q       <= 1'b0;
       last_index_q <= '0;
-      count_q      <= '0;
+      sym_count_q  <= '0;
     end else begin
       if (in_valid && in_first) begin
-        active_q <= 1'b1;
-        seen_q   <= 1'b0;
-        count_q  <= '0;
+        active_q    <= 1'b1;
+        seen_q      <= 1'b0;
+        sym_count_q <= '0;
       end else if (sector_done || sector_abort) begin
-        active_q <= 1'b0;
-        seen_q   <= 1'b0;
-        count_q  <= '0;
+        active_q    <= 1'b0;
+        seen_q      <= 1'b0;
+        sym_count_q <= '0;
       end else if (sym_valid) begin
         seen_q       <= 1'b1;
         last_index_q <= sym_index;
-        count_q      <= count_q + 1'b1;
+        sym_count_q  <= sym_count_q + 1'b1;
       end
     end
   end
 
   // SYMBOL ORDER
-  symbols_in_sector :
+  a_symbols_in_sector :
   assert property (@(posedge clk) disable iff (!rst_n) sym_valid |-> active_q)
   else $error("symbol outside a sector");
 
-  first_index_zero :
+  a_first_index_zero :
   assert property (@(posedge clk) disable iff (!rst_n) sym_valid && !seen_q |-> sym_index == '0)
   else $error("first symbol index %0d", sym_index);
 
-  index_increasing :
+  a_index_increasing :
   assert property (@(posedge clk) disable iff (!rst_n)
       sym_valid && seen_q |-> sym_index > last_index_q)
   else $error("symbol index %0d after %0d", sym_index, last_index_q);
 
-  index_range :
+  a_index_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       sym_valid |-> sym_index < SYM_IDX_W'(SECTOR_SYMS))
   else $error("symbol index out of range");
 
   // SECTOR END
-  sector_symbols :
+  a_sector_symbols :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sector_done |-> count_q == (SYM_IDX_W + 1)'(SECTOR_SYMS))
-  else $error("sector done after %0d symbols", count_q);
+      sector_done |-> sym_count_q == SYM_COUNT_W'(SECTOR_SYMS))
+  else $error("sector done after %0d symbols", sym_count_q);
 
-  done_or_abort :
+  a_done_or_abort :
   assert property (@(posedge clk) disable iff (!rst_n) !(sector_done && sector_abort))
   else $error("sector done and abort together");
 
-  done_single :
+  a_done_single :
   assert property (@(posedge clk) disable iff (!rst_n) sector_done |=> !sector_done)
   else $error("sector done longer than one cycle");
 
-  done_in_time :
+  a_done_delay :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid && in_last && !in_abort |-> ##[1:DONE_LIMIT] sector_done)
-  else $error("sector done later than %0d cycles", DONE_LIMIT);
+      in_valid && in_last && !in_abort |-> ##DONE_DELAY sector_done)
+  else $error("sector done not %0d cycles after the last word", DONE_DELAY);
 
-  abort_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_abort |-> ##[1:4] sector_abort)
-  else $error("field abort without sector abort");
+  a_abort_delay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && in_abort |-> ##ABORT_DELAY sector_abort)
+  else $error("sector abort not %0d cycles after the field abort", ABORT_DELAY);
 
   // BLOCK BOUNDARY CANDIDATES
   // EDC results of the block being released and of the one before it.
@@ -117,13 +131,13 @@ module tcr_moddec_chk
     end
   end
 
-  first_after_failure_candidate :
+  a_first_after_failure_candidate :
   assert property (@(posedge clk) disable iff (!rst_n)
       sym_valid && sym_index[BLOCK_SYM_W-1:0] == '0 && sym_index != '0 && before_fail_q
       && sym_score <= thr_edc |-> sym_cand)
   else $error("symbol %0d after a failed block is no candidate", $sampled(sym_index));
 
-  failed_block_candidate :
+  a_failed_block_candidate :
   assert property (@(posedge clk) disable iff (!rst_n)
       sym_valid && block_fail_q && sym_score <= thr_edc |-> sym_cand)
   else $error("symbol %0d of a failed block is no candidate", $sampled(sym_index));
@@ -229,74 +243,95 @@ module tcr_moddec_chk
 
   // ERASURE LISTS
   for (genvar i = 0; i < INTERLEAVES; i++) begin : g_list
-    list_within_max :
+    a_list_within_max :
     assert property (@(posedge clk) disable iff (!rst_n) erase_count[i] <= ERASE_CNT_W'(ERASE_MAX))
     else $error("interleave %0d list holds %0d entries", i, erase_count[i]);
 
     // The cap changes with the first word, two cycles before the lists clear.
-    list_within_cap :
+    a_list_within_cap :
     assert property (@(posedge clk) disable iff (!rst_n)
         sym_valid || sector_done |-> erase_count[i] <= cap)
     else $error("interleave %0d list holds %0d entries, cap %0d", i, erase_count[i], cap);
 
-    list_cleared :
+    a_list_cleared :
     assert property (@(posedge clk) disable iff (!rst_n) list_clear |=> erase_count[i] == '0)
     else $error("interleave %0d list not cleared", i);
 
-    list_change_after_offer :
+    a_list_change_after_offer :
     assert property (@(posedge clk) disable iff (!rst_n)
         changed[i] |-> prev_offer[i] && !changed_twice[i])
     else $error("interleave %0d list changed without an offer", i);
 
-    list_no_shrink :
+    a_list_no_shrink :
     assert property (@(posedge clk) disable iff (!rst_n)
         !prev_clear[i] |-> erase_count[i] >= prev_count[i])
     else $error("interleave %0d list shrank", i);
 
-    entries_distinct :
+    a_entries_distinct :
     assert property (@(posedge clk) disable iff (!rst_n) !duplicate[i])
     else $error("interleave %0d list holds an index twice", i);
 
-    entries_candidates :
+    a_entries_candidates :
     assert property (@(posedge clk) disable iff (!rst_n) !not_candidate[i])
     else $error("interleave %0d list took a symbol that is not a candidate", i);
 
-    replace_strictly_lower :
+    a_replace_strictly_lower :
     assert property (@(posedge clk) disable iff (!rst_n) !not_lower[i])
     else $error("interleave %0d entry replaced by a score that is not lower", i);
 
-    candidate_kept_with_room :
+    a_candidate_kept_with_room :
     assert property (@(posedge clk) disable iff (!rst_n)
         expect_append[i] |-> erase_count[i] == expect_slot[i] + 1'b1
         && erase_pos[i][expect_slot[i]] == expect_pos[i])
     else $error("interleave %0d candidate lost while the list had room", i);
 
     // The worst-entry search needs three idle cycles after an update.
-    offer_spacing :
+    a_offer_spacing :
     assert property (@(posedge clk) disable iff (!rst_n)
         sym_valid && sym_index[IL_W-1:0] == IL_W'(i)
         |=> !(sym_valid && sym_index[IL_W-1:0] == IL_W'(i)) [* SPACING])
     else $error("interleave %0d offered twice within %0d cycles", i, INTERLEAVES);
   end
 
+  // ALIGNMENT
+  // The decoder shifts a word down to its lowest field lane, so the field
+  // lanes of a word must be one run.
+  logic mask_contiguous;
+
+  assign mask_contiguous = $countones({data_mask, 1'b0} ^ {1'b0, data_mask}) <= 2;
+
+  a_mask_contiguous :
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && !in_abort |-> mask_contiguous)
+  else $error("field lanes %b are not contiguous", $sampled(data_mask));
+
   // DECODER STATE
-  accumulator_bound :
+  a_accumulator_bound :
   assert property (@(posedge clk) disable iff (!rst_n) int'(acc_count_q) < CW_W)
   else $error("codeword accumulator holds %0d bits", acc_count_q);
 
-  codeword_bound :
+  a_codeword_bound :
   assert property (@(posedge clk) disable iff (!rst_n) int'(cw_idx_q) <= EDC_BLOCK_WORDS)
   else $error("codeword index %0d", cw_idx_q);
 
-  hold_no_overflow :
+  a_hold_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) load |-> hold_count_q == '0)
   else $error("hold buffer overflow, %0d symbols pending", hold_count_q);
 
-  hold_bound :
+  a_hold_bound :
   assert property (@(posedge clk) disable iff (!rst_n) int'(hold_count_q) <= BLOCK_SYMS)
   else $error("hold count out of range");
 
-  done_on_codeword_boundary :
+  a_index_at_sector_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decode_first |-> release_index_q == '0 && hold_count_q == '0)
+  else $error("sector starts at symbol %0d", $sampled(release_index_q));
+
+  a_index_at_block_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_first |-> release_index_q[BLOCK_SYM_W-1:0] == '0)
+  else $error("block release starts at symbol %0d", $sampled(release_index_q));
+
+  a_done_on_block_boundary :
   assert property (@(posedge clk) disable iff (!rst_n)
       sector_done |-> acc_count_q == '0 && cw_idx_q == '0)
   else $error("field did not end on a block boundary");
@@ -314,6 +349,7 @@ module tcr_moddec_chk
     logic [   RS_POS_W-1:0] fv_worst_pos;
     logic                   fv_worst_holds;
     logic                   fv_distinct;
+    logic                   fv_entries_match;
     logic                   fv_offered_q;
     logic [   RS_POS_W-1:0] fv_last_pos_q;
     logic [ERASE_CNT_W-1:0] fv_cap_q;
@@ -327,7 +363,11 @@ module tcr_moddec_chk
     always_comb begin
       fv_worst_holds = tcr_moddec.g_list[i].u_list.entry_valid_q[fv_worst];
       fv_distinct    = 1'b1;
+      fv_entries_match = 1'b1;
       for (int k = 0; k < ERASE_MAX; k++) begin
+        if (tcr_moddec.g_list[i].u_list.entry_valid_q[k] != (k < int'(tcr_moddec.g_list[i].u_list.count_q))) begin
+          fv_entries_match = 1'b0;
+        end
         if (tcr_moddec.g_list[i].u_list.entry_valid_q[k]) begin
           if (tcr_moddec.g_list[i].u_list.entry_score_q[k] > fv_worst_score
               || (tcr_moddec.g_list[i].u_list.entry_score_q[k] == fv_worst_score
@@ -370,9 +410,7 @@ module tcr_moddec_chk
     else $error("interleave %0d list above its cap", i);
 
     a_fv_list_entries :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        tcr_moddec.g_list[i].u_list.entry_valid_q == ERASE_MAX'((64'(1) << tcr_moddec.g_list[i].u_list.count_q) - 1)
-        && fv_distinct)
+    assert property (@(posedge clk) disable iff (!rst_n) fv_entries_match && fv_distinct)
     else $error("interleave %0d entries do not match the count", i);
 
     a_fv_list_append :
@@ -397,7 +435,7 @@ module tcr_moddec_chk
 
     a_fv_list_gap :
     assert property (@(posedge clk) disable iff (!rst_n)
-        tcr_moddec.g_list[i].u_list.offer || tcr_moddec.g_list[i].u_list.clear |=> !tcr_moddec.g_list[i].u_list.offer [* 3])
+        tcr_moddec.g_list[i].u_list.offer || tcr_moddec.g_list[i].u_list.clear |=> !tcr_moddec.g_list[i].u_list.offer [* SEARCH_STAGES])
     else $error("interleave %0d offers closer than four cycles", i);
 
     a_fv_list_cap_stable :
@@ -408,27 +446,35 @@ module tcr_moddec_chk
 
 endmodule
 
-bind tcr_moddec tcr_moddec_chk u_moddec_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .in_valid    (in.valid),
-    .in_first    (in.field_first),
-    .in_last     (in.field_last),
-    .in_abort    (in.field_abort),
-    .acc_count_q (acc_count_q),
-    .cw_idx_q    (cw_idx_q),
-    .load        (load),
-    .load_fail   (load_fail),
-    .hold_count_q(hold_count_q),
-    .sym_valid   (out.sym_valid),
-    .sym_index   (out.sym_index),
-    .sym_score   (out.sym_score),
-    .sym_cand    (out.sym_cand),
-    .sector_done (out.sector_done),
-    .sector_abort(out.sector_abort),
-    .erase_count (out.erase_count),
-    .erase_pos   (out.erase_pos),
-    .cap         (cap_q),
-    .thr_edc     (thr_edc_q),
-    .list_clear  (list_clear)
+bind tcr_moddec tcr_moddec_chk #(
+    .ACC_COUNT_W(CNT_W),
+    .CW_IDX_W   (CW_IDX_W),
+    .HOLD_W     (HOLD_W)
+) u_moddec_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .in_valid       (in.valid),
+    .in_first       (in.field_first),
+    .in_last        (in.field_last),
+    .in_abort       (in.field_abort),
+    .data_mask      (in.data_mask),
+    .acc_count_q    (acc_count_q),
+    .decode_first   (c2_first),
+    .cw_idx_q       (cw_idx_q),
+    .load           (load),
+    .load_fail      (load_fail),
+    .hold_count_q   (hold_count_q),
+    .release_first  (release_first),
+    .release_index_q(release_index_q),
+    .sym_valid      (out.sym_valid),
+    .sym_index      (out.sym_index),
+    .sym_score      (out.sym_score),
+    .sym_cand       (out.sym_cand),
+    .sector_done    (out.sector_done),
+    .sector_abort   (out.sector_abort),
+    .erase_count    (out.erase_count),
+    .erase_pos      (out.erase_pos),
+    .cap            (cap_q),
+    .thr_edc        (thr_edc_q),
+    .list_clear     (list_clear)
 );
