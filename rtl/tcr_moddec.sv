@@ -22,7 +22,7 @@ module tcr_moddec
   localparam logic [NIBBLE_W:0] INVALID_WORD = {1'b1, NIBBLE_W'(0)};
 
   typedef logic [CW_W-1:0] cw_t;
-  typedef logic [LANE_COUNT_W-1:0] pos_t;
+  typedef logic [LANE_COUNT_W-1:0] lane_count_t;
   typedef logic [REL_W-1:0] rel_t;
 
   function automatic rel_t lower(input rel_t a, input rel_t b);
@@ -67,14 +67,14 @@ module tcr_moddec
   // ALIGNMENT
   // Field lanes are contiguous, so the word is shifted down to its first field lane.
   // An NRZI bit takes the lower reliability of the two decisions it is formed from.
-  logic              prev_level_q;
-  rel_t              prev_rel_q;
-  logic [ LANES-1:0] nrzi;
-  logic [ LANES-1:0] field_lanes;
-  rel_t [ LANES-1:0] field_rel;
-  logic [LANE_W-1:0] low_lane;
-  pos_t              lane_count;
-  logic              in_field;
+  logic                     prev_level_q;
+  rel_t                     prev_rel_q;
+  logic        [ LANES-1:0] nrzi;
+  logic        [ LANES-1:0] field_lanes;
+  rel_t        [ LANES-1:0] field_rel;
+  logic        [LANE_W-1:0] low_lane;
+  lane_count_t              lane_count;
+  logic                     in_field;
 
   assign field_lanes = in.data_mask;
   assign in_field    = in.valid && !in.field_abort && field_lanes != '0;
@@ -94,17 +94,17 @@ module tcr_moddec
       if (field_lanes[i]) low_lane = LANE_W'(i);
     end
     for (int i = 0; i < LANES; i++) begin
-      lane_count = lane_count + pos_t'(field_lanes[i]);
+      lane_count = lane_count + lane_count_t'(field_lanes[i]);
     end
   end
 
-  logic             a1_valid;
-  logic             a1_first;
-  logic             a1_abort;
-  logic [LANES-1:0] a1_nrzi;
-  logic [LANES-1:0] a1_nrz;
-  rel_t [LANES-1:0] a1_rel;
-  pos_t             a1_count;
+  logic                    a1_valid;
+  logic                    a1_first;
+  logic                    a1_abort;
+  logic        [LANES-1:0] a1_nrzi;
+  logic        [LANES-1:0] a1_nrz;
+  rel_t        [LANES-1:0] a1_rel;
+  lane_count_t             a1_count;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -359,9 +359,8 @@ module tcr_moddec
   logic [BLOCK_BITS-1:0] hold_data_q;
   logic [BLOCK_SYMS-1:0] hold_invalid_q;
   rel_t [BLOCK_SYMS-1:0] hold_score_q;
-  logic                  hold_fail_q;
+  logic                  hold_fail_q;  // cleared at a sector start
   logic                  hold_after_fail_q;  // the block before the held one failed
-  logic                  last_fail_q;  // latest block checked in this sector failed
   logic [    HOLD_W-1:0] hold_count_q;
   logic [ SYM_IDX_W-1:0] release_index_q;
   logic                  release_sym;
@@ -400,13 +399,13 @@ module tcr_moddec
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_fail_q       <= 1'b0;
+      hold_fail_q       <= 1'b0;
       hold_after_fail_q <= 1'b0;
     end else if (c2_first || c2_abort) begin
-      last_fail_q <= 1'b0;
+      hold_fail_q <= 1'b0;
     end else if (load) begin
-      last_fail_q       <= load_fail;
-      hold_after_fail_q <= last_fail_q;
+      hold_fail_q       <= load_fail;
+      hold_after_fail_q <= hold_fail_q;
     end
   end
 
@@ -415,7 +414,6 @@ module tcr_moddec
       hold_data_q    <= load_data;
       hold_invalid_q <= load_invalid;
       hold_score_q   <= load_score;
-      hold_fail_q    <= load_fail;
     end else if (release_sym) begin
       hold_data_q    <= hold_data_q << SYM_W;
       hold_invalid_q <= hold_invalid_q << 1;
