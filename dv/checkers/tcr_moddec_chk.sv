@@ -80,12 +80,12 @@ module tcr_moddec_chk
 
   a_first_index_zero :
   assert property (@(posedge clk) disable iff (!rst_n) sym_valid && !seen_q |-> sym_index == '0)
-  else $error("first symbol index %0d", sym_index);
+  else $error("first symbol index %0d", $sampled(sym_index));
 
   a_index_increasing :
   assert property (@(posedge clk) disable iff (!rst_n)
       sym_valid && seen_q |-> sym_index > last_index_q)
-  else $error("symbol index %0d after %0d", sym_index, last_index_q);
+  else $error("symbol index %0d after %0d", $sampled(sym_index), $sampled(last_index_q));
 
   a_index_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -96,7 +96,7 @@ module tcr_moddec_chk
   a_sector_symbols :
   assert property (@(posedge clk) disable iff (!rst_n)
       sector_done |-> sym_count_q == SYM_COUNT_W'(SECTOR_SYMS))
-  else $error("sector done after %0d symbols", sym_count_q);
+  else $error("sector done after %0d symbols", $sampled(sym_count_q));
 
   a_done_or_abort :
   assert property (@(posedge clk) disable iff (!rst_n) !(sector_done && sector_abort))
@@ -200,7 +200,7 @@ module tcr_moddec_chk
     end
   end
 
-  // Slots whose entry is new in this cycle, and what is wrong with them
+  // Lists with an entry new in this cycle, and what is wrong with it
   logic [INTERLEAVES-1:0] changed;
   logic [INTERLEAVES-1:0] changed_twice;
   logic [INTERLEAVES-1:0] duplicate;
@@ -245,13 +245,13 @@ module tcr_moddec_chk
   for (genvar i = 0; i < INTERLEAVES; i++) begin : g_list
     a_list_within_max :
     assert property (@(posedge clk) disable iff (!rst_n) erase_count[i] <= ERASE_CNT_W'(ERASE_MAX))
-    else $error("interleave %0d list holds %0d entries", i, erase_count[i]);
+    else $error("interleave %0d list holds %0d entries", i, $sampled(erase_count[i]));
 
     // The cap changes with the first word, two cycles before the lists clear.
     a_list_within_cap :
     assert property (@(posedge clk) disable iff (!rst_n)
         sym_valid || sector_done |-> erase_count[i] <= cap)
-    else $error("interleave %0d list holds %0d entries, cap %0d", i, erase_count[i], cap);
+    else $error("interleave %0d list over cap %0d", i, $sampled(cap));
 
     a_list_cleared :
     assert property (@(posedge clk) disable iff (!rst_n) list_clear |=> erase_count[i] == '0)
@@ -307,15 +307,15 @@ module tcr_moddec_chk
   // DECODER STATE
   a_accumulator_bound :
   assert property (@(posedge clk) disable iff (!rst_n) int'(acc_count_q) < CW_W)
-  else $error("codeword accumulator holds %0d bits", acc_count_q);
+  else $error("codeword accumulator holds %0d bits", $sampled(acc_count_q));
 
   a_codeword_bound :
   assert property (@(posedge clk) disable iff (!rst_n) int'(cw_idx_q) <= EDC_BLOCK_WORDS)
-  else $error("codeword index %0d", cw_idx_q);
+  else $error("codeword index %0d", $sampled(cw_idx_q));
 
   a_hold_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) load |-> hold_count_q == '0)
-  else $error("hold buffer overflow, %0d symbols pending", hold_count_q);
+  else $error("hold buffer overflow, %0d symbols pending", $sampled(hold_count_q));
 
   a_hold_bound :
   assert property (@(posedge clk) disable iff (!rst_n) int'(hold_count_q) <= BLOCK_SYMS)
