@@ -359,7 +359,7 @@ module tcr_moddec
   logic [BLOCK_BITS-1:0] hold_data_q;
   logic [BLOCK_SYMS-1:0] hold_invalid_q;
   rel_t [BLOCK_SYMS-1:0] hold_score_q;
-  logic                  hold_fail_q;  // cleared at a sector start
+  logic                  hold_fail_q;  // the held block failed, cleared at a sector start
   logic                  hold_after_fail_q;  // the block before the held one failed
   logic [    HOLD_W-1:0] hold_count_q;
   logic [ SYM_IDX_W-1:0] release_index_q;
