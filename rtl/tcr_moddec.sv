@@ -12,22 +12,23 @@ module tcr_moddec
   localparam int unsigned ACC_W = CW_W - 1 + LANES;  // 4 leftover and 8 new bits
   localparam int unsigned CNT_W = $clog2(ACC_W + 1);
   localparam int unsigned CW_PER_WORD = 2;
+  localparam int unsigned WORDS_OUT_W = $clog2(CW_PER_WORD + 1);
   localparam int unsigned BLOCK_NIBBLES = EDC_BLOCK_WORDS;
   localparam int unsigned BLOCK_BITS = BLOCK_NIBBLES * NIBBLE_W;
   localparam int unsigned CW_IDX_W = $clog2(BLOCK_NIBBLES + 1);
   localparam int unsigned HOLD_W = $clog2(BLOCK_SYMS + 1);
   localparam int unsigned IL_W = $clog2(INTERLEAVES);
   localparam logic [SYM_IDX_W-1:0] LAST_SYM = SYM_IDX_W'(SECTOR_SYMS - 1);
+  localparam logic [NIBBLE_W:0] INVALID_WORD = {1'b1, NIBBLE_W'(0)};
 
   typedef logic [CW_W-1:0] cw_t;
-  typedef logic [LANE_COUNT_W-1:0] pos_t;
+  typedef logic [LANE_COUNT_W-1:0] lane_count_t;
   typedef logic [REL_W-1:0] rel_t;
 
   function automatic rel_t lower(input rel_t a, input rel_t b);
     return (b < a) ? b : a;
   endfunction
 
-  // Nibble of a codeword sent MSB first. Bit 4 flags a word outside the code table.
   // EDC syndrome after one more block bit
   function automatic logic [EDC_SYN_W-1:0] edc_shift(input logic [EDC_SYN_W-1:0] syndrome,
                                                      input logic bit_value);
@@ -36,39 +37,44 @@ module tcr_moddec
     return next[EDC_SYN_W] ? next[EDC_SYN_W-1:0] ^ EDC_POLY[EDC_SYN_W-1:0] : next[EDC_SYN_W-1:0];
   endfunction
 
+  // Nibble of a codeword sent MSB first. The top bit flags a word outside the code table.
+  // Every item assigns a result and the function returns once, because Verilator counts
+  // no line coverage on a case item that is a return.
   function automatic logic [NIBBLE_W:0] decode_word(input cw_t word);
+    logic [NIBBLE_W:0] nibble;
     case (word)
-      5'b00001: return 5'd0;
-      5'b00010: return 5'd1;
-      5'b00100: return 5'd2;
-      5'b00101: return 5'd3;
-      5'b00110: return 5'd4;
-      5'b01000: return 5'd5;
-      5'b01001: return 5'd6;
-      5'b01010: return 5'd7;
-      5'b01100: return 5'd8;
-      5'b01101: return 5'd9;
-      5'b10000: return 5'd10;
-      5'b10001: return 5'd11;
-      5'b10010: return 5'd12;
-      5'b10100: return 5'd13;
-      5'b10101: return 5'd14;
-      5'b10110: return 5'd15;
-      default:  return 5'b10000;
+      5'b00001: nibble = 5'd0;
+      5'b00010: nibble = 5'd1;
+      5'b00100: nibble = 5'd2;
+      5'b00101: nibble = 5'd3;
+      5'b00110: nibble = 5'd4;
+      5'b01000: nibble = 5'd5;
+      5'b01001: nibble = 5'd6;
+      5'b01010: nibble = 5'd7;
+      5'b01100: nibble = 5'd8;
+      5'b01101: nibble = 5'd9;
+      5'b10000: nibble = 5'd10;
+      5'b10001: nibble = 5'd11;
+      5'b10010: nibble = 5'd12;
+      5'b10100: nibble = 5'd13;
+      5'b10101: nibble = 5'd14;
+      5'b10110: nibble = 5'd15;
+      default:  nibble = INVALID_WORD;
     endcase
+    return nibble;
   endfunction
 
   // ALIGNMENT
   // Field lanes are contiguous, so the word is shifted down to its first field lane.
   // An NRZI bit takes the lower reliability of the two decisions it is formed from.
-  logic              prev_level_q;
-  rel_t              prev_rel_q;
-  logic [ LANES-1:0] nrzi;
-  logic [ LANES-1:0] field_lanes;
-  rel_t [ LANES-1:0] field_rel;
-  logic [LANE_W-1:0] low_lane;
-  pos_t              lane_count;
-  logic              in_field;
+  logic                     prev_level_q;
+  rel_t                     prev_rel_q;
+  logic        [ LANES-1:0] nrzi;
+  logic        [ LANES-1:0] field_lanes;
+  rel_t        [ LANES-1:0] field_rel;
+  logic        [LANE_W-1:0] low_lane;
+  lane_count_t              lane_count;
+  logic                     in_field;
 
   assign field_lanes = in.data_mask;
   assign in_field    = in.valid && !in.field_abort && field_lanes != '0;
@@ -88,17 +94,17 @@ module tcr_moddec
       if (field_lanes[i]) low_lane = LANE_W'(i);
     end
     for (int i = 0; i < LANES; i++) begin
-      lane_count = lane_count + pos_t'(field_lanes[i]);
+      lane_count = lane_count + lane_count_t'(field_lanes[i]);
     end
   end
 
-  logic             a1_valid;
-  logic             a1_first;
-  logic             a1_abort;
-  logic [LANES-1:0] a1_nrzi;
-  logic [LANES-1:0] a1_nrz;
-  rel_t [LANES-1:0] a1_rel;
-  pos_t             a1_count;
+  logic                    a1_valid;
+  logic                    a1_first;
+  logic                    a1_abort;
+  logic        [LANES-1:0] a1_nrzi;
+  logic        [LANES-1:0] a1_nrz;
+  rel_t        [LANES-1:0] a1_rel;
+  lane_count_t             a1_count;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -155,7 +161,7 @@ module tcr_moddec
   rel_t [      ACC_W-1:0] joined_rel;
   logic [      CNT_W-1:0] joined_count;
   logic [      CNT_W-1:0] kept;
-  logic [            1:0] words_out;
+  logic [WORDS_OUT_W-1:0] words_out;
   rel_t [CW_PER_WORD-1:0] word_rel;
 
   always_comb begin
@@ -168,14 +174,14 @@ module tcr_moddec
     joined_nrz   = (a1_first ? '0 : acc_nrz_q) | (ACC_W'(a1_nrz) << base);
     joined_rel   = (a1_first ? '0 : acc_rel_q) | ((REL_W * ACC_W)'(a1_rel) << (REL_W * base));
     joined_count = base + CNT_W'(a1_count);
-    if (joined_count >= CNT_W'(2 * CW_W)) begin
-      words_out = 2'd2;
-      kept      = joined_count - CNT_W'(2 * CW_W);
+    if (joined_count >= CNT_W'(CW_PER_WORD * CW_W)) begin
+      words_out = WORDS_OUT_W'(CW_PER_WORD);
+      kept      = joined_count - CNT_W'(CW_PER_WORD * CW_W);
     end else if (joined_count >= CNT_W'(CW_W)) begin
-      words_out = 2'd1;
+      words_out = WORDS_OUT_W'(1);
       kept      = joined_count - CNT_W'(CW_W);
     end else begin
-      words_out = 2'd0;
+      words_out = '0;
       kept      = joined_count;
     end
 
@@ -206,7 +212,9 @@ module tcr_moddec
       end else if (a1_valid) begin
         acc_count_q <= kept;
       end
-      c2_valid <= a1_valid ? {words_out == 2'd2, words_out != 2'd0} : '0;
+      for (int w = 0; w < CW_PER_WORD; w++) begin
+        c2_valid[w] <= a1_valid && words_out > WORDS_OUT_W'(w);
+      end
       c2_first <= a1_first;
       c2_abort <= a1_abort;
     end
@@ -215,12 +223,12 @@ module tcr_moddec
   always_ff @(posedge clk) begin
     if (a1_valid) begin
       case (words_out)
-        2'd2: begin
-          acc_nrzi_q <= joined_nrzi >> (2 * CW_W);
-          acc_nrz_q  <= joined_nrz >> (2 * CW_W);
-          acc_rel_q  <= joined_rel >> (REL_W * 2 * CW_W);
+        WORDS_OUT_W'(CW_PER_WORD): begin
+          acc_nrzi_q <= joined_nrzi >> (CW_PER_WORD * CW_W);
+          acc_nrz_q  <= joined_nrz >> (CW_PER_WORD * CW_W);
+          acc_rel_q  <= joined_rel >> (REL_W * CW_PER_WORD * CW_W);
         end
-        2'd1: begin
+        WORDS_OUT_W'(1): begin
           acc_nrzi_q <= joined_nrzi >> CW_W;
           acc_nrz_q  <= joined_nrz >> CW_W;
           acc_rel_q  <= joined_rel >> (REL_W * CW_W);
@@ -329,8 +337,8 @@ module tcr_moddec
   end
 
   // SYMBOL SCORES
-  // Symbol j of a block takes block bits 10j to 10j + 9, so it meets the three
-  // codewords of nibbles 10j / 4 to (10j + 9) / 4.
+  // Symbol j of a block takes the block's data bits 10j to 10j + 9, so it meets
+  // the three codewords of nibbles 10j / 4 to (10j + 9) / 4.
   logic [BLOCK_SYMS-1:0] load_invalid;
   rel_t [BLOCK_SYMS-1:0] load_score;
 
@@ -351,11 +359,10 @@ module tcr_moddec
   logic [BLOCK_BITS-1:0] hold_data_q;
   logic [BLOCK_SYMS-1:0] hold_invalid_q;
   rel_t [BLOCK_SYMS-1:0] hold_score_q;
-  logic                  hold_fail_q;
+  logic                  hold_fail_q;  // the held block failed, cleared at a sector start
   logic                  hold_after_fail_q;  // the block before the held one failed
-  logic                  last_fail_q;  // latest block checked in this sector failed
   logic [    HOLD_W-1:0] hold_count_q;
-  logic [ SYM_IDX_W-1:0] sym_idx_q;
+  logic [ SYM_IDX_W-1:0] release_index_q;
   logic                  release_sym;
   logic                  release_first;
   logic                  release_edc;
@@ -373,11 +380,11 @@ module tcr_moddec
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      hold_count_q <= '0;
-      sym_idx_q    <= '0;
+      hold_count_q    <= '0;
+      release_index_q <= '0;
     end else if (c2_abort) begin
-      hold_count_q <= '0;
-      sym_idx_q    <= '0;
+      hold_count_q    <= '0;
+      release_index_q <= '0;
     end else begin
       if (load) begin
         hold_count_q <= HOLD_W'(BLOCK_SYMS);
@@ -385,20 +392,20 @@ module tcr_moddec
         hold_count_q <= hold_count_q - 1'b1;
       end
       if (release_sym) begin
-        sym_idx_q <= (sym_idx_q == LAST_SYM) ? '0 : sym_idx_q + 1'b1;
+        release_index_q <= (release_index_q == LAST_SYM) ? '0 : release_index_q + 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      last_fail_q       <= 1'b0;
+      hold_fail_q       <= 1'b0;
       hold_after_fail_q <= 1'b0;
     end else if (c2_first || c2_abort) begin
-      last_fail_q <= 1'b0;
+      hold_fail_q <= 1'b0;
     end else if (load) begin
-      last_fail_q       <= load_fail;
-      hold_after_fail_q <= last_fail_q;
+      hold_fail_q       <= load_fail;
+      hold_after_fail_q <= hold_fail_q;
     end
   end
 
@@ -407,7 +414,6 @@ module tcr_moddec
       hold_data_q    <= load_data;
       hold_invalid_q <= load_invalid;
       hold_score_q   <= load_score;
-      hold_fail_q    <= load_fail;
     end else if (release_sym) begin
       hold_data_q    <= hold_data_q << SYM_W;
       hold_invalid_q <= hold_invalid_q << 1;
@@ -438,7 +444,7 @@ module tcr_moddec
 
   always_ff @(posedge clk) begin
     sym_value_q <= hold_data_q[BLOCK_BITS-1-:SYM_W];
-    sym_index_q <= sym_idx_q;
+    sym_index_q <= release_index_q;
     sym_score_q <= release_score;
     sym_cand_q  <= release_cand;
   end
