@@ -182,4 +182,8 @@ package tcr_pkg;
     SYNC_WAIT_GATE_LOW = 3'd4
   } sync_state_e;
 
+  // SYNC AND FRAMING
+  localparam int unsigned SYNC_QUAL_W = 8;  // SYNC_QUAL.len
+  localparam int unsigned SYNC_LIMIT_W = 16;  // SYNC_ACQ_LIMIT and SYNC_WINDOW
+
 endpackage
