@@ -12,15 +12,15 @@ module tcr_sync
           tcr_evt_if.sync       evt
 );
 
-  localparam int unsigned RUN_W = 8;  // SYNC_QUAL.len
-  localparam int unsigned REM_W = 16;  // acquisition limit, window and field bits
-  localparam int unsigned ERR_WAIT_W = 6;
+  localparam int unsigned RUN_W = SYNC_QUAL_W;
+  localparam int unsigned REMAINING_W = SYNC_LIMIT_W;  // also holds the field bits
 
   // A zone error seen this close to the end of a field, or this soon after a
   // back-to-back start, belongs to the back-to-back sector. Any other zone
   // error is for a read start, whose read emits no words, so it is ignored.
-  localparam int unsigned B2B_ERR_BITS = 512;
-  localparam logic [ERR_WAIT_W-1:0] B2B_ERR_CYCLES = 6'd32;
+  localparam int unsigned ERROR_WINDOW_BITS = 512;
+  localparam int unsigned ERROR_WINDOW_CYCLES = 32;
+  localparam int unsigned ERROR_WAIT_W = $clog2(ERROR_WINDOW_CYCLES + 1);
 
   typedef logic [LANES-1:0] lanes_t;
   typedef logic [LANE_COUNT_W-1:0] pos_t;
@@ -106,50 +106,49 @@ module tcr_sync
   );
 
   // STATE
-  sync_state_e                  state_q;
-  logic        [     RUN_W-1:0] run_q;
-  logic        [     REM_W-1:0] acq_rem_q;
-  logic        [     REM_W-1:0] win_rem_q;
-  logic        [     REM_W-1:0] field_rem_q;
-  logic                         first_pending_q;
-  logic        [WORD_IDX_W-1:0] next_word_q;
-  logic                         err_this_q;
-  logic        [ERR_WAIT_W-1:0] err_wait_q;
-  logic                         field_full_q;  // field_rem_q >= LANES
-  logic                         field_ends_q;  // field_rem_q <= LANES
-  logic                         field_near_end_q;  // field_rem_q <= B2B_ERR_BITS
+  sync_state_e                    state_q;
+  logic        [       RUN_W-1:0] run_q;
+  logic        [ REMAINING_W-1:0] acq_remaining_q;
+  logic        [ REMAINING_W-1:0] window_remaining_q;
+  logic        [ REMAINING_W-1:0] field_remaining_q;
+  logic                           first_pending_q;
+  logic        [  WORD_IDX_W-1:0] next_word_q;
+  logic                           zone_error_q;  // for the back-to-back sector
+  logic        [ERROR_WAIT_W-1:0] error_wait_q;  // cycles left in the window
+  logic                           field_full_q;  // field_remaining_q >= LANES
+  logic                           field_ends_q;  // field_remaining_q <= LANES
+  logic                           field_near_end_q;  // field_remaining_q <= ERROR_WINDOW_BITS
 
-  sync_state_e                  state_d;
-  logic        [     RUN_W-1:0] run_d;
-  logic        [     REM_W-1:0] acq_rem_d;
-  logic        [     REM_W-1:0] win_rem_d;
-  logic        [     REM_W-1:0] field_rem_d;
-  logic                         first_pending_d;
-  logic        [WORD_IDX_W-1:0] next_word_d;
-  logic                         err_this_d;
-  logic        [ERR_WAIT_W-1:0] err_wait_d;
-  logic                         field_full_d;
-  logic                         field_ends_d;
-  logic                         field_near_end_d;
+  sync_state_e                    state_d;
+  logic        [       RUN_W-1:0] run_d;
+  logic        [ REMAINING_W-1:0] acq_remaining_d;
+  logic        [ REMAINING_W-1:0] window_remaining_d;
+  logic        [ REMAINING_W-1:0] field_remaining_d;
+  logic                           first_pending_d;
+  logic        [  WORD_IDX_W-1:0] next_word_d;
+  logic                           zone_error_d;
+  logic        [ERROR_WAIT_W-1:0] error_wait_d;
+  logic                           field_full_d;
+  logic                           field_ends_d;
+  logic                           field_near_end_d;
 
   // word results
-  lanes_t                       mask;
-  logic                         field_first;
-  logic                         field_last;
-  logic                         field_abort;
-  logic                         qualified;
-  logic                         found;
-  logic                         timeout;
-  logic                         sector_end;
-  logic        [ BIT_IDX_W-1:0] first_bit;
+  lanes_t                         mask;
+  logic                           field_first;
+  logic                           field_last;
+  logic                           field_abort;
+  logic                           qualified;
+  logic                           found;
+  logic                           timeout;
+  logic        [   BIT_IDX_W-1:0] first_bit;
 
   // ZONE ERROR ROUTING
-  logic                         err_for_this;
-  logic                         err_this;
+  logic                           error_window_open;
+  logic                           zone_error;
 
-  assign err_for_this = (state_q == SYNC_DATA && field_near_end_q)
-                      || (state_q == SYNC_ACQUIRE && err_wait_q != '0);
-  assign err_this = err_this_q || (snap.error && err_for_this);
+  assign error_window_open = (state_q == SYNC_DATA && field_near_end_q) ||
+      (state_q == SYNC_ACQUIRE && error_wait_q != '0);
+  assign zone_error = zone_error_q || (snap.error && error_window_open);
 
   // ACQUISITION AND SEARCH STEPS
   // Both steps are worked out for every start they can have in a word, from
@@ -157,23 +156,23 @@ module tcr_sync
   // among the results. Run in series, field end, qualification and mark
   // search do not fit in one cycle.
   typedef struct packed {
-    logic             qualified;
-    logic             timeout;
-    lanes_t           lane;       // qualification bit, one-hot
-    logic [RUN_W-1:0] run;
-    logic [REM_W-1:0] rem;
+    logic                   qualified;
+    logic                   timeout;
+    lanes_t                 lane;       // qualification bit, one-hot
+    logic [RUN_W-1:0]       run;
+    logic [REMAINING_W-1:0] remaining;
   } acquire_t;
 
   typedef struct packed {
-    logic             found;
-    logic             timeout;
-    pos_t             lane;     // mark end bit
-    logic [REM_W-1:0] rem;
+    logic                   found;
+    logic                   timeout;
+    pos_t                   lane;       // mark end bit
+    logic [REMAINING_W-1:0] remaining;
   } search_t;
 
-  function automatic acquire_t acquire_step(input pos_t start, input logic [RUN_W-1:0] run_in,
-                                            input logic [REM_W-1:0] rem_in, input lanes_t rule,
-                                            input logic ready, input logic [RUN_W-1:0] qual_len);
+  function automatic acquire_t acquire_step(
+      input pos_t start, input logic [RUN_W-1:0] run_in, input logic [REMAINING_W-1:0] remaining_in,
+      input lanes_t rule, input logic ready, input logic [RUN_W-1:0] qual_len);
     lanes_t                    open;
     lanes_t                    ok;
     lanes_t                    qual_lanes;
@@ -181,8 +180,8 @@ module tcr_sync
     logic     [       RUN_W:0] run_lane;
     logic     [LANE_COUNT_W:0] trail;
     logic                      all_ok;
-    logic                      tmo_hit;
-    pos_t                      tmo_lane;
+    logic                      timeout_hit;
+    pos_t                      timeout_lane;
     acquire_t                  result;
 
     open       = from_lane(start);
@@ -198,40 +197,40 @@ module tcr_sync
       run_lane = all_ok ? (RUN_W + 1)'(run_in) + (RUN_W + 1)'(span) : (RUN_W + 1)'(trail);
       qual_lanes[i] = open[i] && ready && (run_lane >= (RUN_W + 1)'(qual_len));
     end
-    tmo_hit  = rem_in <= REM_W'(LANES) - REM_W'(start);
-    tmo_lane = start + pos_t'(rem_in) - 1'b1;
-    if (tmo_hit) begin
-      qual_lanes = qual_lanes & below_lane(tmo_lane + 1'b1);
+    timeout_hit  = remaining_in <= REMAINING_W'(LANES) - REMAINING_W'(start);
+    timeout_lane = start + pos_t'(remaining_in) - 1'b1;
+    if (timeout_hit) begin
+      qual_lanes = qual_lanes & below_lane(timeout_lane + 1'b1);
     end
 
-    result = '{qualified: 1'b0, timeout: 1'b0, lane: '0, run: run_in, rem: rem_in};
+    result = '{qualified: 1'b0, timeout: 1'b0, lane: '0, run: run_in, remaining: remaining_in};
     for (int i = LANES - 1; i >= 0; i--) begin
       if (qual_lanes[i]) result.lane = lanes_t'(1) << i;
     end
     if (qual_lanes != '0) begin
       result.qualified = 1'b1;
-    end else if (tmo_hit) begin
+    end else if (timeout_hit) begin
       result.timeout = 1'b1;
     end else begin
       result.run = (run_lane > (RUN_W + 1)'({RUN_W{1'b1}})) ? '1 : run_lane[RUN_W-1:0];
-      result.rem = rem_in - (REM_W'(LANES) - REM_W'(start));
+      result.remaining = remaining_in - (REMAINING_W'(LANES) - REMAINING_W'(start));
     end
     return result;
   endfunction
 
-  function automatic search_t search_step(input pos_t start, input logic [REM_W-1:0] rem_in,
-                                          input logic [LANES-1:0][SYNC_DIST_W-1:0] mark_dist,
-                                          input logic ready);
+  function automatic search_t search_step(
+      input pos_t start, input logic [REMAINING_W-1:0] remaining_in,
+      input logic [LANES-1:0][SYNC_DIST_W-1:0] mark_dist, input logic ready);
     lanes_t  allowed;
     lanes_t  hit;
     lanes_t  best;
-    logic    tmo_hit;
+    logic    timeout_hit;
     search_t result;
 
-    tmo_hit = rem_in <= REM_W'(LANES) - REM_W'(start);
+    timeout_hit = remaining_in <= REMAINING_W'(LANES) - REMAINING_W'(start);
     allowed = from_lane(start) & {LANES{ready}};
-    if (tmo_hit) begin
-      allowed = allowed & below_lane(start + pos_t'(rem_in));
+    if (timeout_hit) begin
+      allowed = allowed & below_lane(start + pos_t'(remaining_in));
     end
 
     // smallest distance first, then the earliest lane
@@ -243,39 +242,39 @@ module tcr_sync
       if (hit != '0) best = hit;
     end
 
-    result = '{found: 1'b0, timeout: 1'b0, lane: '0, rem: rem_in};
+    result = '{found: 1'b0, timeout: 1'b0, lane: '0, remaining: remaining_in};
     if (best != '0) begin
       result.found = 1'b1;
       result.lane  = first_lane(best);
-    end else if (tmo_hit) begin
+    end else if (timeout_hit) begin
       result.timeout = 1'b1;
     end else begin
-      result.rem = rem_in - (REM_W'(LANES) - REM_W'(start));
+      result.remaining = remaining_in - (REMAINING_W'(LANES) - REMAINING_W'(start));
     end
     return result;
   endfunction
 
-  logic     [REM_W-1:0] acq_limit;
-  acquire_t             acq_word;  // from bit 0 of the word
-  acquire_t             acq_field_end;  // from the bit after the field
-  search_t  [  LANES:0] search_from;  // entry s starts at bit s
+  logic     [REMAINING_W-1:0] acq_limit;
+  acquire_t                   acq_word;  // from bit 0 of the word
+  acquire_t                   acq_field_end;  // from the bit after the field
+  search_t  [        LANES:0] search_from;  // entry s starts at bit s
 
-  assign acq_limit = (cfg.acq_limit == '0) ? REM_W'(1) : cfg.acq_limit;
+  assign acq_limit = (cfg.acq_limit == '0) ? REMAINING_W'(1) : cfg.acq_limit;
   assign acq_word = acquire_step(
       '0,
       p2_read_start ? '0 : run_q,
-      p2_read_start ? acq_limit : acq_rem_q,
+      p2_read_start ? acq_limit : acq_remaining_q,
       p2_rule,
       p2_ready,
       cfg.qual_len
   );
   assign acq_field_end = acquire_step(
-      pos_t'(field_rem_q), '0, acq_limit, p2_rule, p2_ready, cfg.qual_len
+      pos_t'(field_remaining_q), '0, acq_limit, p2_rule, p2_ready, cfg.qual_len
   );
 
   // Entry 0 goes on with the window left, the others begin after a
   // qualification in this word.
-  assign search_from[0] = search_step('0, win_rem_q, p2_dist, p2_ready);
+  assign search_from[0] = search_step('0, window_remaining_q, p2_dist, p2_ready);
   for (genvar s = 1; s <= LANES; s++) begin : g_search
     assign search_from[s] = search_step(pos_t'(s), cfg.search_window, p2_dist, p2_ready);
   end
@@ -284,142 +283,135 @@ module tcr_sync
   // A word can carry several steps (field end, qualification, mark), so the
   // phases below run in order on the lanes each one leaves.
   always_comb begin
-    sync_state_e                  cur;
+    sync_state_e                  state;
     logic        [WORD_IDX_W-1:0] word;
-    logic                         from_field_end;
     acquire_t                     acq;
     search_t                      search;
     sync_state_e                  after_qual;
     pos_t                         lane;
-    logic                         data_from_found;
 
-    cur              = state_q;
-    word             = next_word_q;
-    from_field_end   = 1'b0;
-    acq              = acq_word;
-    search           = search_from[0];
-    run_d            = run_q;
-    acq_rem_d        = acq_rem_q;
-    win_rem_d        = win_rem_q;
-    field_rem_d      = field_rem_q;
-    field_full_d     = field_full_q;
-    field_ends_d     = field_ends_q;
-    field_near_end_d = field_near_end_q;
-    first_pending_d  = first_pending_q;
-    next_word_d      = next_word_q;
-    err_this_d       = err_this;
-    err_wait_d       = err_wait_q - ERR_WAIT_W'(err_wait_q != '0);
-    mask             = '0;
-    field_first      = 1'b0;
-    field_last       = 1'b0;
-    field_abort      = 1'b0;
-    qualified        = 1'b0;
-    found            = 1'b0;
-    timeout          = 1'b0;
-    sector_end       = 1'b0;
-    first_bit        = '0;
-    data_from_found  = 1'b0;
-    lane             = '0;
+    state              = state_q;
+    word               = next_word_q;
+    acq                = acq_word;
+    search             = search_from[0];
+    run_d              = run_q;
+    acq_remaining_d    = acq_remaining_q;
+    window_remaining_d = window_remaining_q;
+    field_remaining_d  = field_remaining_q;
+    field_full_d       = field_full_q;
+    field_ends_d       = field_ends_q;
+    field_near_end_d   = field_near_end_q;
+    first_pending_d    = first_pending_q;
+    next_word_d        = next_word_q;
+    zone_error_d       = zone_error;
+    error_wait_d       = error_wait_q - ERROR_WAIT_W'(error_wait_q != '0);
+    mask               = '0;
+    field_first        = 1'b0;
+    field_last         = 1'b0;
+    field_abort        = 1'b0;
+    qualified          = 1'b0;
+    found              = 1'b0;
+    timeout            = 1'b0;
+    first_bit          = '0;
+    lane               = '0;
 
     // zone error during acquisition
-    if (state_q == SYNC_ACQUIRE && err_this) begin
-      cur        = SYNC_WAIT_GATE_LOW;
-      err_this_d = 1'b0;
+    if (state_q == SYNC_ACQUIRE && zone_error) begin
+      state        = SYNC_WAIT_GATE_LOW;
+      zone_error_d = 1'b0;
     end
-    after_qual = cur;
+    after_qual = state;
 
     if (p2_valid) begin
       // read start
       if (p2_read_start) begin
-        word       = '0;
-        err_this_d = 1'b0;
-        err_wait_d = '0;
-        run_d      = '0;
-        acq_rem_d  = acq_limit;
-        cur        = SYNC_ACQUIRE;
+        word            = '0;
+        zone_error_d    = 1'b0;
+        error_wait_d    = '0;
+        run_d           = '0;
+        acq_remaining_d = acq_limit;
+        state           = SYNC_ACQUIRE;
       end
       next_word_d = word + 1'b1;
 
       // data field
-      if (cur == SYNC_DATA) begin
-        mask            = field_full_q ? '1 : below_lane(pos_t'(field_rem_q));
+      if (state == SYNC_DATA) begin
+        mask            = field_full_q ? '1 : below_lane(pos_t'(field_remaining_q));
         field_first     = first_pending_q;
         first_pending_d = 1'b0;
         if ((mask & ~p2_gate) != '0) begin
           field_abort = 1'b1;
-          cur         = SYNC_WAIT_GATE_LOW;
+          state       = SYNC_WAIT_GATE_LOW;
         end else if (field_ends_q) begin
-          field_last     = 1'b1;
-          sector_end     = 1'b1;
-          from_field_end = 1'b1;
-          run_d          = '0;
-          acq_rem_d      = acq_limit;
-          if (err_this) begin
-            cur        = SYNC_WAIT_GATE_LOW;
-            err_this_d = 1'b0;
+          field_last      = 1'b1;
+          run_d           = '0;
+          acq_remaining_d = acq_limit;
+          if (zone_error) begin
+            state        = SYNC_WAIT_GATE_LOW;
+            zone_error_d = 1'b0;
           end else begin
-            cur        = SYNC_ACQUIRE;
-            err_wait_d = B2B_ERR_CYCLES;
+            state        = SYNC_ACQUIRE;
+            error_wait_d = ERROR_WAIT_W'(ERROR_WINDOW_CYCLES);
           end
         end else begin
-          field_rem_d      = field_rem_q - REM_W'(LANES);
-          field_full_d     = field_rem_q >= REM_W'(2 * LANES);
-          field_ends_d     = field_rem_q <= REM_W'(2 * LANES);
-          field_near_end_d = field_rem_q <= REM_W'(B2B_ERR_BITS + LANES);
+          field_remaining_d = field_remaining_q - REMAINING_W'(LANES);
+          field_full_d      = field_remaining_q >= REMAINING_W'(2 * LANES);
+          field_ends_d      = field_remaining_q <= REMAINING_W'(2 * LANES);
+          field_near_end_d  = field_remaining_q <= REMAINING_W'(ERROR_WINDOW_BITS + LANES);
         end
       end
 
       // preamble qualification
-      if (cur == SYNC_ACQUIRE) begin
-        acq = from_field_end ? acq_field_end : acq_word;
+      if (state == SYNC_ACQUIRE) begin
+        acq = field_last ? acq_field_end : acq_word;
         run_d = acq.run;
-        acq_rem_d = acq.rem;
+        acq_remaining_d = acq.remaining;
         if (acq.qualified) begin
-          qualified = 1'b1;
-          win_rem_d = cfg.search_window;
-          cur       = SYNC_SEARCH;
-          search    = '0;
+          qualified          = 1'b1;
+          window_remaining_d = cfg.search_window;
+          state              = SYNC_SEARCH;
+          search             = '0;
           for (int i = 0; i < LANES; i++) begin
             search = search | (search_from[i+1] & {$bits(search_t) {acq.lane[i]}});
           end
         end else if (acq.timeout) begin
           timeout = 1'b1;
-          cur     = SYNC_WAIT_GATE_LOW;
+          state   = SYNC_WAIT_GATE_LOW;
         end
       end
-      after_qual = cur;
+      after_qual = state;
 
       // mark search
-      if (cur == SYNC_SEARCH) begin
-        win_rem_d = search.rem;
+      if (state == SYNC_SEARCH) begin
+        window_remaining_d = search.remaining;
         if (search.found) begin
-          lane            = search.lane;
-          found           = 1'b1;
-          data_from_found = 1'b1;
-          cur             = SYNC_DATA;
+          lane  = search.lane;
+          found = 1'b1;
+          state = SYNC_DATA;
         end else if (search.timeout) begin
           timeout = 1'b1;
-          cur     = SYNC_WAIT_GATE_LOW;
+          state   = SYNC_WAIT_GATE_LOW;
         end
       end
 
       // field bits after the mark
-      if (data_from_found) begin
-        first_bit        = (lane == pos_t'(LANES - 1)) ? {next_word_d, LANE_W'(0)} : {word, lane[LANE_W-1:0] + 1'b1};
-        field_rem_d = REM_W'(FIELD_BITS) - (REM_W'(LANES - 1) - REM_W'(lane));
-        field_full_d = 1'b1;
-        field_ends_d = 1'b0;
-        field_near_end_d = 1'b0;
+      if (found) begin
+        field_remaining_d = REMAINING_W'(FIELD_BITS + 1 - LANES) + REMAINING_W'(lane);
+        field_full_d      = 1'b1;
+        field_ends_d      = 1'b0;
+        field_near_end_d  = 1'b0;
         if (lane == pos_t'(LANES - 1)) begin
+          first_bit       = {next_word_d, LANE_W'(0)};
           first_pending_d = 1'b1;
         end else begin
+          first_bit   = {word, lane[LANE_W-1:0] + 1'b1};
           mask        = from_lane(lane + 1'b1);
           field_first = 1'b1;
           // Gate flags never rise within a read, so a cleared flag after the mark shows in the
           // last lane. Testing that lane keeps the mark's lane off the path to the abort.
           if (!p2_gate[LANES-1]) begin
             field_abort = 1'b1;
-            cur         = SYNC_WAIT_GATE_LOW;
+            state       = SYNC_WAIT_GATE_LOW;
           end
         end
       end
@@ -427,49 +419,49 @@ module tcr_sync
       // read end
       // A field cut short by the read end is aborted so that its buffer slot is freed.
       if (p2_read_end) begin
-        if (cur == SYNC_DATA) begin
+        if (state == SYNC_DATA) begin
           field_abort = 1'b1;
         end
-        cur        = SYNC_IDLE;
-        err_this_d = 1'b0;
+        state        = SYNC_IDLE;
+        zone_error_d = 1'b0;
       end
     end
 
-    // Only the read end leaves ACQUIRE after the qualification step, so the
-    // wait count does not have to wait for the search.
-    state_d = cur;
+    // The wait count stops when the word leaves ACQUIRE. After the qualification
+    // step only the read end can still leave it, so the search stays off this path.
+    state_d = state;
     if (after_qual != SYNC_ACQUIRE || (p2_valid && p2_read_end)) begin
-      err_wait_d = '0;
+      error_wait_d = '0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_q          <= SYNC_IDLE;
-      run_q            <= '0;
-      acq_rem_q        <= '0;
-      win_rem_q        <= '0;
-      field_rem_q      <= '0;
-      first_pending_q  <= 1'b0;
-      next_word_q      <= '0;
-      err_this_q       <= 1'b0;
-      err_wait_q       <= '0;
-      field_full_q     <= 1'b0;
-      field_ends_q     <= 1'b1;
-      field_near_end_q <= 1'b1;
+      state_q            <= SYNC_IDLE;
+      run_q              <= '0;
+      acq_remaining_q    <= '0;
+      window_remaining_q <= '0;
+      field_remaining_q  <= '0;
+      first_pending_q    <= 1'b0;
+      next_word_q        <= '0;
+      zone_error_q       <= 1'b0;
+      error_wait_q       <= '0;
+      field_full_q       <= 1'b0;
+      field_ends_q       <= 1'b1;
+      field_near_end_q   <= 1'b1;
     end else begin
-      state_q          <= state_d;
-      run_q            <= run_d;
-      acq_rem_q        <= acq_rem_d;
-      win_rem_q        <= win_rem_d;
-      field_rem_q      <= field_rem_d;
-      first_pending_q  <= first_pending_d;
-      next_word_q      <= next_word_d;
-      err_this_q       <= err_this_d;
-      err_wait_q       <= err_wait_d;
-      field_full_q     <= field_full_d;
-      field_ends_q     <= field_ends_d;
-      field_near_end_q <= field_near_end_d;
+      state_q            <= state_d;
+      run_q              <= run_d;
+      acq_remaining_q    <= acq_remaining_d;
+      window_remaining_q <= window_remaining_d;
+      field_remaining_q  <= field_remaining_d;
+      first_pending_q    <= first_pending_d;
+      next_word_q        <= next_word_d;
+      zone_error_q       <= zone_error_d;
+      error_wait_q       <= error_wait_d;
+      field_full_q       <= field_full_d;
+      field_ends_q       <= field_ends_d;
+      field_near_end_q   <= field_near_end_d;
     end
   end
 
@@ -484,34 +476,28 @@ module tcr_sync
   logic                              qualified_q;
   logic                              found_q;
   logic                              timeout_q;
-  logic                              sector_end_q;
-  logic                              abort_q;
   logic   [BIT_IDX_W-1:0]            first_bit_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      out_valid_q  <= 1'b0;
-      out_mask_q   <= '0;
-      out_first_q  <= 1'b0;
-      out_last_q   <= 1'b0;
-      out_abort_q  <= 1'b0;
-      qualified_q  <= 1'b0;
-      found_q      <= 1'b0;
-      timeout_q    <= 1'b0;
-      sector_end_q <= 1'b0;
-      abort_q      <= 1'b0;
-      first_bit_q  <= '0;
+      out_valid_q <= 1'b0;
+      out_mask_q  <= '0;
+      out_first_q <= 1'b0;
+      out_last_q  <= 1'b0;
+      out_abort_q <= 1'b0;
+      qualified_q <= 1'b0;
+      found_q     <= 1'b0;
+      timeout_q   <= 1'b0;
+      first_bit_q <= '0;
     end else begin
-      out_valid_q  <= p2_valid;
-      out_mask_q   <= mask;
-      out_first_q  <= field_first;
-      out_last_q   <= field_last;
-      out_abort_q  <= field_abort;
-      qualified_q  <= qualified;
-      found_q      <= found;
-      timeout_q    <= timeout;
-      sector_end_q <= sector_end;
-      abort_q      <= field_abort;
+      out_valid_q <= p2_valid;
+      out_mask_q  <= mask;
+      out_first_q <= field_first;
+      out_last_q  <= field_last;
+      out_abort_q <= field_abort;
+      qualified_q <= qualified;
+      found_q     <= found;
+      timeout_q   <= timeout;
       if (found) begin
         first_bit_q <= first_bit;
       end
@@ -537,8 +523,8 @@ module tcr_sync
 
   assign evt.sync_found    = found_q;
   assign evt.sync_timeout  = timeout_q;
-  assign evt.sector_end    = sector_end_q;
-  assign evt.abort         = abort_q;
+  assign evt.sector_end    = out_last_q;
+  assign evt.abort         = out_abort_q;
   assign evt.sync_pos      = first_bit_q;
   assign evt.sync_state    = state_q;
 

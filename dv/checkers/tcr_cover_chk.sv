@@ -276,7 +276,7 @@ bind tcr_top tcr_cover_chk u_cover_chk (
     .sync_qualified     (u_sync.qualified),
     .sync_first_bit     (u_sync.first_bit),
     .mark_dist          (u_sync.p2_dist),
-    .window_left        (u_sync.win_rem_q),
+    .window_left        (u_sync.window_remaining_q),
     .qual_lane_word     (u_sync.acq_word.lane),
     .qual_lane_field_end(u_sync.acq_field_end.lane),
     .sync_state_q       (u_sync.state_q),

@@ -2,7 +2,7 @@
 module tcr_sync_chk
   import tcr_pkg::*;
 #(
-    parameter int unsigned B2B_ERR_BITS = 512
+    parameter int unsigned ERROR_WINDOW_BITS = 512
 ) (
     input logic                                         clk,
     input logic                                         rst_n,
@@ -12,7 +12,7 @@ module tcr_sync_chk
     input logic                                         word_ready,
     input logic        [    LANES-1:0][SYNC_DIST_W-1:0] word_dist,
     input sync_state_e                                  state_q,
-    input logic        [         15:0]                  field_rem_q,
+    input logic        [         15:0]                  field_remaining_q,
     input logic                                         field_full_q,
     input logic                                         field_ends_q,
     input logic                                         field_near_end_q,
@@ -166,13 +166,13 @@ module tcr_sync_chk
 
   field_count_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == SYNC_DATA |-> field_rem_q > '0 && field_rem_q <= 16'(FIELD_BITS))
+      state_q == SYNC_DATA |-> field_remaining_q > '0 && field_remaining_q <= 16'(FIELD_BITS))
   else $error("field counter out of range");
 
   field_flags_agree :
   assert property (@(posedge clk) disable iff (!rst_n)
-      field_full_q == (field_rem_q >= 16'(LANES)) && field_ends_q == (field_rem_q <= 16'(LANES))
-      && field_near_end_q == (field_rem_q <= 16'(B2B_ERR_BITS)))
+      field_full_q == (field_remaining_q >= 16'(LANES)) && field_ends_q == (field_remaining_q <= 16'(LANES))
+      && field_near_end_q == (field_remaining_q <= 16'(ERROR_WINDOW_BITS)))
   else $error("field flags do not match the field counter");
 
   read_start_when_idle :
@@ -183,32 +183,32 @@ module tcr_sync_chk
 endmodule
 
 bind tcr_sync tcr_sync_chk #(
-    .B2B_ERR_BITS(B2B_ERR_BITS)
+    .ERROR_WINDOW_BITS(ERROR_WINDOW_BITS)
 ) u_sync_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .in_valid        (in.valid),
-    .word_valid      (p2_valid),
-    .word_read_start (p2_read_start),
-    .word_ready      (p2_ready),
-    .word_dist       (p2_dist),
-    .state_q         (state_q),
-    .field_rem_q     (field_rem_q),
-    .field_full_q    (field_full_q),
-    .field_ends_q    (field_ends_q),
-    .field_near_end_q(field_near_end_q),
-    .found           (found),
-    .qualified       (qualified),
-    .out_valid       (out.valid),
-    .out_mask        (out.data_mask),
-    .out_first       (out.field_first),
-    .out_last        (out.field_last),
-    .out_abort       (out.field_abort),
-    .evt_found       (evt.sync_found),
-    .evt_timeout     (evt.sync_timeout),
-    .evt_sector_end  (evt.sector_end),
-    .evt_abort       (evt.abort),
-    .evt_sync_pos    (evt.sync_pos),
-    .pos_found       (syncpos.found),
-    .pos_first_bit   (syncpos.first_bit)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .in_valid         (in.valid),
+    .word_valid       (p2_valid),
+    .word_read_start  (p2_read_start),
+    .word_ready       (p2_ready),
+    .word_dist        (p2_dist),
+    .state_q          (state_q),
+    .field_remaining_q(field_remaining_q),
+    .field_full_q     (field_full_q),
+    .field_ends_q     (field_ends_q),
+    .field_near_end_q (field_near_end_q),
+    .found            (found),
+    .qualified        (qualified),
+    .out_valid        (out.valid),
+    .out_mask         (out.data_mask),
+    .out_first        (out.field_first),
+    .out_last         (out.field_last),
+    .out_abort        (out.field_abort),
+    .evt_found        (evt.sync_found),
+    .evt_timeout      (evt.sync_timeout),
+    .evt_sector_end   (evt.sector_end),
+    .evt_abort        (evt.abort),
+    .evt_sync_pos     (evt.sync_pos),
+    .pos_found        (syncpos.found),
+    .pos_first_bit    (syncpos.first_bit)
 );
