@@ -49,12 +49,17 @@ module tcr_sync_corr
   endfunction
 
   localparam logic [SYNC_W-1:0] MARK_NRZ = mark_levels();
-  localparam int unsigned FORMS = 3;  // NRZI, NRZ of either polarity
+
+  // distance forms
+  localparam int unsigned FORM_NRZI = 0;
+  localparam int unsigned FORM_NRZ = 1;
+  localparam int unsigned FORM_NRZ_INVERTED = 2;
+  localparam int unsigned FORMS = 3;
 
   // HISTORY OF EARLIER WORDS
   // Decisions before the read start are taken as level -1 (bit 0).
   logic [  HIST_W-1:0] nrz_hist_q;
-  logic [2*TENT_W-1:0] tent_hist_q;  // lanes 6 and 7 of the previous word
+  logic [2*TENT_W-1:0] tent_hist_q;  // last two lanes of the previous word
   logic [  HIST_W-1:0] nrz_hist;
   logic [2*TENT_W-1:0] tent_hist;
 
@@ -101,9 +106,9 @@ module tcr_sync_corr
           diff_nrzi[m] = nrzi[i+1+GROUP_W*g+m] ^ SYNC_MARK[SYNC_W-1-GROUP_W*g-m];
           diff_nrz[m]  = span[i+1+GROUP_W*g+m] ^ MARK_NRZ[SYNC_W-1-GROUP_W*g-m];
         end
-        group_q[i][0][g] <= group_count(diff_nrzi);
-        group_q[i][1][g] <= group_count(diff_nrz);
-        group_q[i][2][g] <= group_count(~diff_nrz);
+        group_q[i][FORM_NRZI][g] <= group_count(diff_nrzi);
+        group_q[i][FORM_NRZ][g] <= group_count(diff_nrz);
+        group_q[i][FORM_NRZ_INVERTED][g] <= group_count(~diff_nrz);
       end
     end
   end
