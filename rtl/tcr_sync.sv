@@ -343,9 +343,7 @@ module tcr_sync
           field_abort = 1'b1;
           state       = SYNC_WAIT_GATE_LOW;
         end else if (field_ends_q) begin
-          field_last      = 1'b1;
-          run_d           = '0;
-          acq_remaining_d = acq_limit;
+          field_last = 1'b1;
           if (zone_error) begin
             state        = SYNC_WAIT_GATE_LOW;
             zone_error_d = 1'b0;
