@@ -189,4 +189,8 @@ package tcr_pkg;
   localparam int unsigned EQ_SIGN_SUM_W = $clog2(LANES) + 2;  // sum of eight signs
   localparam int unsigned EQ_LEVEL_SUM_W = RESP_W + 7;  // sum of eight level errors
 
+  // SYNC AND FRAMING
+  localparam int unsigned SYNC_QUAL_W = 8;  // SYNC_QUAL.len
+  localparam int unsigned SYNC_LIMIT_W = 16;  // SYNC_ACQ_LIMIT and SYNC_WINDOW
+
 endpackage
