@@ -355,7 +355,6 @@ module tcr_regs_zone
 
   assign snap.ready = snap_ready_q;
   assign snap.error = snap_error_q;
-  assign snap.zone  = snap_zone_q;
   assign snap.data  = snap_data_q;
 
 endmodule

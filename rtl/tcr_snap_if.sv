@@ -6,10 +6,9 @@ interface tcr_snap_if;
   logic              active;  // a read is in progress
   logic              ready;  // snapshot holds the current sector's zone
   logic              error;  // one cycle, selected zone not valid
-  logic [ZONE_W-1:0] zone;
   logic [SNAP_W-1:0] data;
 
-  modport regs(input req, active, output ready, error, zone, data);
-  modport requester(output req, active, input ready, error, zone, data);
-  modport unit(input ready, error, zone, data);
+  modport regs(input req, active, output ready, error, data);
+  modport requester(output req, active, input ready, error, data);
+  modport unit(input ready, error, data);
 endinterface
