@@ -2,7 +2,6 @@
 interface tcr_ted_if;
   import tcr_pkg::*;
 
-
   // timing recovery to equalizer
   logic                          detect;  // one cycle, 2T preamble detected
   logic        [ WORD_IDX_W-1:0] detect_word;
