@@ -110,30 +110,32 @@ module tcr_regs_apb
   localparam int unsigned GLOBALS = G_EQ_TAP + EQ_TAPS;
 
   function automatic logic [APB_ADDR_W-1:0] global_address(input int unsigned index);
+    logic [APB_ADDR_W-1:0] address;
     case (index)
-      G_ID:                    return ADDR_ID;
-      G_STATUS:                return ADDR_STATUS;
-      G_EVT_STICKY:            return ADDR_EVT_STICKY;
-      G_ZONE_VALID:            return ADDR_ZONE_VALID;
-      G_ZONE_COMMIT:           return ADDR_ZONE_COMMIT;
-      G_SYNC_QUAL:             return ADDR_SYNC_QUAL;
-      G_SYNC_ACQ_LIMIT:        return ADDR_SYNC_ACQ_LIMIT;
-      G_SYNC_WINDOW:           return ADDR_SYNC_WINDOW;
-      G_ERASE_CFG:             return ADDR_ERASE_CFG;
-      G_LOOP_CFG:              return ADDR_LOOP_CFG;
-      G_SYNC_POS:              return ADDR_SYNC_POS;
-      G_LOOP_FREQ:             return ADDR_LOOP_FREQ;
-      G_EQ_GAIN:               return ADDR_EQ_GAIN;
-      G_EQ_DC:                 return ADDR_EQ_DC;
-      G_COUNT + CNT_CORRECTED: return ADDR_CNT_CORRECTED;
-      G_COUNT + CNT_ERASURES:  return ADDR_CNT_ERASURES;
-      G_COUNT + CNT_FAILED:    return ADDR_CNT_FAILED;
-      G_COUNT + CNT_DELIVERED: return ADDR_CNT_DELIVERED;
-      G_COUNT + CNT_TIMEOUT:   return ADDR_CNT_TIMEOUT;
-      G_COUNT + CNT_OVERRUN:   return ADDR_CNT_OVERRUN;
-      G_COUNT + CNT_ABORT:     return ADDR_CNT_ABORT;
-      default:                 return ADDR_EQ_TAP + APB_ADDR_W'(4 * (index - G_EQ_TAP));
+      G_ID: address = ADDR_ID;
+      G_STATUS: address = ADDR_STATUS;
+      G_EVT_STICKY: address = ADDR_EVT_STICKY;
+      G_ZONE_VALID: address = ADDR_ZONE_VALID;
+      G_ZONE_COMMIT: address = ADDR_ZONE_COMMIT;
+      G_SYNC_QUAL: address = ADDR_SYNC_QUAL;
+      G_SYNC_ACQ_LIMIT: address = ADDR_SYNC_ACQ_LIMIT;
+      G_SYNC_WINDOW: address = ADDR_SYNC_WINDOW;
+      G_ERASE_CFG: address = ADDR_ERASE_CFG;
+      G_LOOP_CFG: address = ADDR_LOOP_CFG;
+      G_SYNC_POS: address = ADDR_SYNC_POS;
+      G_LOOP_FREQ: address = ADDR_LOOP_FREQ;
+      G_EQ_GAIN: address = ADDR_EQ_GAIN;
+      G_EQ_DC: address = ADDR_EQ_DC;
+      G_COUNT + CNT_CORRECTED: address = ADDR_CNT_CORRECTED;
+      G_COUNT + CNT_ERASURES: address = ADDR_CNT_ERASURES;
+      G_COUNT + CNT_FAILED: address = ADDR_CNT_FAILED;
+      G_COUNT + CNT_DELIVERED: address = ADDR_CNT_DELIVERED;
+      G_COUNT + CNT_TIMEOUT: address = ADDR_CNT_TIMEOUT;
+      G_COUNT + CNT_OVERRUN: address = ADDR_CNT_OVERRUN;
+      G_COUNT + CNT_ABORT: address = ADDR_CNT_ABORT;
+      default: address = ADDR_EQ_TAP + APB_ADDR_W'(APB_DATA_W / 8 * (index - G_EQ_TAP));
     endcase
+    return address;
   endfunction
 
   typedef struct packed {
