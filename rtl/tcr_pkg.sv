@@ -156,11 +156,13 @@ package tcr_pkg;
 
   // boundary to filter map
   function automatic int unsigned boundary_filter(input int unsigned boundary);
+    int unsigned filter;
     case (boundary)
-      0, 1: return 0;
-      2, 3: return 1;
-      default: return 2;
+      0, 1: filter = 0;
+      2, 3: filter = 1;
+      default: filter = 2;
     endcase
+    return filter;
   endfunction
 
   // EVENTS
