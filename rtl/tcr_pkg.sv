@@ -165,16 +165,6 @@ package tcr_pkg;
     return filter;
   endfunction
 
-  // EVENTS
-  typedef struct packed {
-    logic sync_found;
-    logic sync_timeout;
-    logic sector_end;
-    logic abort;
-    logic overrun;
-    logic zone_error;
-  } events_t;
-
   // SYNC STATES (readable in STATUS)
   typedef enum logic [2:0] {
     SYNC_IDLE = 3'd0,
