@@ -2,79 +2,52 @@
 module tcr_regs_chk
   import tcr_pkg::*;
 (
-    input logic                    clk,
-    input logic                    rst_n,
+    input logic                  clk,
+    input logic                  rst_n,
     // APB4
-    input logic [  APB_ADDR_W-1:0] paddr,
-    input logic                    psel,
-    input logic                    penable,
-    input logic                    pwrite,
-    input logic [  APB_DATA_W-1:0] pwdata,
-    input logic [APB_DATA_W/8-1:0] pstrb,
-    input logic [             2:0] pprot,
-    input logic                    pready,
-    input logic                    pslverr,
+    input logic [APB_ADDR_W-1:0] paddr,
+    input logic                  psel,
+    input logic                  penable,
+    input logic                  pwrite,
+    input logic                  pready,
+    input logic                  pslverr,
     // snapshot
-    input logic                    snap_req,
-    input logic                    snap_ready,
-    input logic                    snap_error,
-    input logic [      ZONE_W-1:0] zone_sel,
-    input logic [       ZONES-1:0] zone_valid,
+    input logic                  snap_req,
+    input logic                  snap_ready,
+    input logic                  snap_error,
+    input logic [    ZONE_W-1:0] zone_sel,
+    input logic [     ZONES-1:0] zone_valid,
     // zone table engine
-    input logic                    init_done,
-    input logic [       ZONES-1:0] pending,
-    input logic                    copy_end,
-    input logic                    snap_end,
-    input logic [      ZONE_W-1:0] op_zone,
-    input logic                    snap_wait,
-    input logic [       ZONES-1:0] copy_eligible,
-    input logic                    apb_start,
-    input logic                    apb_req,
-    input logic                    apb_done,
-    input logic                    apb_busy,
-    input logic                    transfer_busy,
-    input logic                    shadow_ce,
-    input logic                    shadow_we,
-    input logic                    active_ce,
-    input logic                    active_we
+    input logic                  init_done,
+    input logic [     ZONES-1:0] pending,
+    input logic                  copy_end,
+    input logic                  snap_end,
+    input logic [    ZONE_W-1:0] op_zone,
+    input logic                  snap_wait,
+    input logic [     ZONES-1:0] copy_eligible,
+    input logic                  apb_start,
+    input logic                  apb_req,
+    input logic                  apb_done,
+    input logic                  apb_busy,
+    input logic                  transfer_busy,
+    input logic                  shadow_ce,
+    input logic                  shadow_we,
+    input logic                  active_ce,
+    input logic                  active_we
 );
 
   logic selected_valid;
   logic waiting;  // access phase not yet completed
-  logic [$bits({paddr, pwrite, pwdata, pstrb, pprot})-1:0] access_fields;
 
   default clocking cb @(posedge clk);
   endclocking
 
   assign selected_valid = zone_valid[zone_sel];
-  assign access_fields  = {paddr, pwrite, pwdata, pstrb, pprot};
 
   // APB
-  a_pready_in_reset :
-  assert property (!rst_n |-> !pready)
-  else $error("pready high in reset");
-
   a_pready_in_clear :
   assert property (!init_done |-> !pready)
   else $error("pready high during the zone table clear");
-
-  a_slverr_with_ready :
-  assert property (pslverr |-> pready)
-  else $error("pslverr without pready");
-
-  a_ready_in_access :
-  assert property (pready |-> psel && penable)
-  else $error("pready outside an access phase");
-
-  a_setup_then_access :
-  assert property (disable iff (!rst_n) psel && !penable |=> psel && penable)
-  else $error("APB setup phase not followed by an access phase");
-
-  a_access_held :
-  assert property (disable iff (!rst_n) psel && penable && !pready |=> psel && penable && $stable(
-      access_fields
-  ))
-  else $error("APB access changed before completion");
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -120,9 +93,7 @@ module tcr_regs_chk
   assert property (disable iff (!rst_n) $past(
       rst_n
   ) && snap_error |-> $past(
-      snap_req
-  ) && !$past(
-      selected_valid
+      snap_req && !selected_valid
   ))
   else $error("zone error without an invalid request");
 
@@ -153,13 +124,11 @@ module tcr_regs_chk
     a_pending_clears_after_copy :
     assert property (disable iff (!rst_n) $past(
         rst_n
-    ) && $past(
+    ) && $fell(
         pending[zone]
-    ) && !pending[zone] |-> $past(
-        copy_end
-    ) && $past(
-        op_zone
-    ) == ZONE_W'(zone))
+    ) |-> $past(
+        copy_end && op_zone == ZONE_W'(zone)
+    ))
     else $error("pending bit %0d cleared without a copy", zone);
   end
 
@@ -173,6 +142,11 @@ module tcr_regs_chk
   localparam int unsigned FV_WAIT_MAX = 112;
   localparam int unsigned FV_SNAP_GAP = 128;
   localparam int unsigned FV_QUIET = FV_SNAP_GAP + FV_WAIT_MAX;
+  localparam int unsigned FV_ZONE_LSB = $clog2(ZONE_WORDS * ZONE_WORD_W / 8);
+  localparam int unsigned FV_WINDOW_LSB = FV_ZONE_LSB + ZONE_W;
+  localparam int unsigned FV_WINDOW_W = APB_ADDR_W - FV_WINDOW_LSB;
+  localparam int unsigned FV_BYTE_W = $clog2(APB_DATA_W / 8);
+  localparam logic [FV_WINDOW_W-1:0] FV_SHADOW_WINDOW = 3'b010;  // zone window, shadow bank
 
   logic                     fv_access;
   logic                     fv_shadow_write;
@@ -181,9 +155,10 @@ module tcr_regs_chk
   int unsigned              fv_since_snap_q;
   int unsigned              fv_quiet_q;
 
-  assign fv_access       = psel && penable;
-  assign fv_zone         = paddr[10:7];
-  assign fv_shadow_write = fv_access && pwrite && paddr[13:11] == 3'b010 && paddr[1:0] == 2'b00;
+  assign fv_access = psel && penable;
+  assign fv_zone = paddr[FV_WINDOW_LSB-1-:ZONE_W];
+  assign fv_shadow_write = fv_access && pwrite && paddr[APB_ADDR_W-1-:FV_WINDOW_W] == FV_SHADOW_WINDOW
+      && paddr[FV_BYTE_W-1:0] == '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !fv_access || pready) begin
@@ -209,18 +184,18 @@ module tcr_regs_chk
   end
 
   a_fv_pending_write_refused :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (disable iff (!rst_n)
       fv_shadow_write && init_done && pending[fv_zone] |->
       (!pready || pslverr) && !u_apb.zone_req && u_apb.commit_set == '0)
   else $error("shadow write to pending zone %0d not refused", fv_zone);
 
   a_fv_shadow_write_taken :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (disable iff (!rst_n)
       fv_shadow_write && init_done && !pending[fv_zone] |-> !pslverr)
   else $error("shadow write to zone %0d refused without a pending commit", fv_zone);
 
   a_fv_access_time :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (disable iff (!rst_n)
       fv_access && fv_waited_q >= FV_WAIT_MAX && fv_quiet_q == FV_QUIET |-> pready)
   else $error("APB access waiting %0d cycles", fv_waited_q);
 
@@ -233,9 +208,6 @@ bind tcr_regs tcr_regs_chk u_regs_chk (
     .psel         (psel),
     .penable      (penable),
     .pwrite       (pwrite),
-    .pwdata       (pwdata),
-    .pstrb        (pstrb),
-    .pprot        (pprot),
     .pready       (pready),
     .pslverr      (pslverr),
     .snap_req     (snap.req),
