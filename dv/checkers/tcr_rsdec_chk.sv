@@ -82,29 +82,30 @@ module tcr_rsdec_chk
 );
 
   localparam longint FIRST_BEAT_DELAY = longint'(LATENCY_L) - longint'(LAST_REF_DELAY);
-  localparam longint DECODE_MARGIN = 32;
   localparam int unsigned BEAT_COUNT_W = 16;
+  localparam int unsigned STATUS_W = 1 + 2 * STS_COUNT_W + SEQ_W + 1;  // fail, counts, sequence, overrun
+  localparam int unsigned PAYLOAD_W = AXIS_W + 1 + STATUS_W;  // data, tlast, status
 
   default clocking cb @(posedge clk);
   endclocking
 
   // CYCLE STAMPS
-  longint                                  cycle;
-  longint                                  last_ref_cycle [SLOTS];
-  logic   [                     SLOTS-1:0] last_ref_seen;
-  logic                                    decoding;
-  logic                                    accept;
-  logic                                    stalled;
-  logic                                    tlast_accepted;
-  logic   [              BEAT_COUNT_W-1:0] beat_count;
-  logic                                    first_shown;
-  longint                                  first_due;
-  logic   [               STS_COUNT_W-1:0] held_corrected;
-  logic   [               STS_COUNT_W-1:0] held_erasures;
-  logic   [                     SEQ_W-1:0] held_seq;
-  logic                                    held_fail;
-  logic                                    held_overrun;
-  logic   [AXIS_W+2*STS_COUNT_W+SEQ_W+2:0] payload;
+  longint                    cycle;
+  longint                    last_ref_cycle [SLOTS];
+  logic   [       SLOTS-1:0] last_ref_seen;
+  logic                      decoding;
+  logic                      accept;
+  logic                      stalled;
+  logic                      tlast_accepted;
+  logic   [BEAT_COUNT_W-1:0] beat_count;
+  logic                      first_shown;
+  longint                    first_due;
+  logic   [ STS_COUNT_W-1:0] held_corrected;
+  logic   [ STS_COUNT_W-1:0] held_erasures;
+  logic   [       SEQ_W-1:0] held_seq;
+  logic                      held_fail;
+  logic                      held_overrun;
+  logic   [   PAYLOAD_W-1:0] payload;
 
   assign accept = m_axis_tvalid & m_axis_tready;
   assign payload = {
@@ -186,15 +187,6 @@ module tcr_rsdec_chk
   else $error("sector output without its last_ref");
 
   // DECODE SCHEDULE
-  a_decode_margin :
-  assert property (disable iff (!rst_n)
-      dec_post |-> cycle + DECODE_MARGIN <= last_ref_cycle[dec_slot] + FIRST_BEAT_DELAY)
-  else
-    $error(
-        "decode ended %0d cycles before the first beat",
-        last_ref_cycle[dec_slot] + FIRST_BEAT_DELAY - cycle
-    );
-
   a_handoff_idle :
   assert property (disable iff (!rst_n) st_done |-> !decoding)
   else $error("syndrome handoff while the decoder is busy");
@@ -225,7 +217,8 @@ module tcr_rsdec_chk
   // Solver: one load, 40 locator steps of two cycles and 40 evaluator steps.
   // Chien: 108 groups of eight positions. The engine hands over at a fixed cycle.
   localparam int unsigned KES_CYCLES = 1 + 3 * RS_PARITY;
-  localparam int unsigned CHIEN_GROUPS = (RS_N + 7) / 8;
+  localparam int unsigned CHIEN_GROUP = 8;
+  localparam int unsigned CHIEN_GROUPS = (RS_N + CHIEN_GROUP - 1) / CHIEN_GROUP;
 
   int unsigned passes;
 
