@@ -51,7 +51,8 @@ module tcr_det_chk
   localparam int unsigned EXPAND_CYCLES = 13;  // four weight clocks and nine table clocks
   localparam int unsigned DEPTH = 16;  // words in flight, at most eight
   localparam int unsigned PTR_W = $clog2(DEPTH);
-  localparam int unsigned SIDE_W = LANES * TENT_W + LANES + 3;
+  localparam int unsigned MARKS = 3;  // read start, sector start, read end
+  localparam int unsigned SIDE_W = LANES * TENT_W + LANES + MARKS;
   localparam int unsigned COUNT_W = 32;
   localparam int unsigned INDEX_W = 8;
 
@@ -182,19 +183,22 @@ module tcr_det_chk
   end
 
   // STREAM
+  logic [MARKS-1:0] out_marks;
+  logic [MARKS-1:0] out_marks_q;
+
+  assign out_marks = {out_read_start, out_sector_start, out_read_end};
+
+  always_ff @(posedge clk) begin
+    out_marks_q <= out_marks;
+  end
+
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) in_flight < (PTR_W + 1)'(DEPTH))
   else $error("detector holds too many words");
 
   // Marks are held between words, but a new one only comes with its word.
   a_mark_with_word :
-  assert property (@(posedge clk) disable iff (!rst_n) ($rose(
-      out_read_end
-  ) || $rose(
-      out_read_start
-  ) || $rose(
-      out_sector_start
-  )) |-> out_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) (out_marks & ~out_marks_q) != '0 |-> out_valid)
   else $error("detector word mark raised without a word");
 
   a_word_from_input :
