@@ -1,8 +1,8 @@
 // Single-port RAM wrapper mapping each shape to its PDK macro.
 module tcr_ram_sp #(
-    parameter int unsigned DEPTH  = 256,
-    parameter int unsigned WIDTH  = 128,
-    parameter int unsigned ADDR_W = $clog2(DEPTH)
+    parameter  int unsigned DEPTH  = 256,
+    parameter  int unsigned WIDTH  = 128,
+    localparam int unsigned ADDR_W = $clog2(DEPTH)
 ) (
     input  logic              clk,
     input  logic              ce,     // access enable
