@@ -68,7 +68,7 @@ module tcr_rsdec_chk
     input logic                                                  chien_busy,
     input logic                                                  chien_scanning,
     input logic                                                  root_push,
-    input logic [      COUNT_W:0]                                root_fill,
+    input logic [    COUNT_W-1:0]                                root_fill,
     input logic                                                  root_pop,
     input logic [    COUNT_W-1:0]                                root_count,
     input logic [    COUNT_W-1:0]                                root_drain,
@@ -254,7 +254,7 @@ module tcr_rsdec_chk
   else $error("syndrome handoff while the correction engine is busy");
 
   a_root_fifo :
-  assert property (disable iff (!rst_n) root_push |-> root_fill <= (COUNT_W + 1)'(RS_PARITY))
+  assert property (disable iff (!rst_n) root_push |-> root_fill <= COUNT_W'(RS_PARITY))
   else $error("root FIFO overflow");
 
   a_root_pop :
