@@ -64,13 +64,11 @@ module tcr_regs_apb
   // FIELDS AND RESET VALUES
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h5443_5244;
   localparam int unsigned EVENTS = 6;
-  localparam int unsigned QUAL_W = 8;
-  localparam int unsigned LIMIT_W = 16;
   localparam int unsigned ERASE_W = 14;
   localparam int unsigned LOOP_W = 4;
-  localparam logic [QUAL_W-1:0] SYNC_QUAL_RESET = 8'h30;
-  localparam logic [LIMIT_W-1:0] SYNC_ACQ_LIMIT_RESET = 16'h0800;
-  localparam logic [LIMIT_W-1:0] SYNC_WINDOW_RESET = 16'h0200;
+  localparam logic [SYNC_QUAL_W-1:0] SYNC_QUAL_RESET = 8'h30;
+  localparam logic [SYNC_LIMIT_W-1:0] SYNC_ACQ_LIMIT_RESET = 16'h0800;
+  localparam logic [SYNC_LIMIT_W-1:0] SYNC_WINDOW_RESET = 16'h0200;
   localparam logic [ERASE_W-1:0] ERASE_CFG_RESET = 14'h2826;
   localparam int unsigned ERASE_THR_EDC = 0;
   localparam int unsigned ERASE_THR_LOW = 4;
@@ -146,38 +144,38 @@ module tcr_regs_apb
     logic [$clog2(APB_DATA_W/8)-1:0] byte_offset;
   } window_addr_t;
 
-  window_addr_t                   window_addr;
-  logic                           access;
-  logic         [    GLOBALS-1:0] select;
-  logic         [    GLOBALS-1:0] select_q;
-  logic                           global_hit_q;
-  logic                           window_hit;
-  logic                           window_hit_q;
-  logic         [     ZONE_W-1:0] window_zone;
-  logic                           refused;
-  logic                           slave_error;
-  logic                           write_done;
-  logic         [ APB_DATA_W-1:0] global_value     [ GLOBALS];
-  logic         [ APB_DATA_W-1:0] global_rdata;
+  window_addr_t                    window_addr;
+  logic                            access;
+  logic         [     GLOBALS-1:0] select;
+  logic         [     GLOBALS-1:0] select_q;
+  logic                            global_hit_q;
+  logic                            window_hit;
+  logic                            window_hit_q;
+  logic         [      ZONE_W-1:0] window_zone;
+  logic                            refused;
+  logic                            slave_error;
+  logic                            write_done;
+  logic         [  APB_DATA_W-1:0] global_value     [ GLOBALS];
+  logic         [  APB_DATA_W-1:0] global_rdata;
   // Bits above each RW register's fields are reserved and are dropped on a write.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         [ APB_DATA_W-1:0] write_merged;
+  logic         [  APB_DATA_W-1:0] write_merged;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic         [     EVENTS-1:0] event_pulse;
-  logic         [     EVENTS-1:0] sticky_q;
-  logic         [      ZONES-1:0] zone_valid_q;
-  logic         [     QUAL_W-1:0] sync_qual_q;
-  logic         [    LIMIT_W-1:0] sync_acq_limit_q;
-  logic         [    LIMIT_W-1:0] sync_window_q;
-  logic         [    ERASE_W-1:0] erase_cfg_q;
-  logic         [     LOOP_W-1:0] loop_cfg_q;
-  logic         [  BIT_IDX_W-1:0] sync_pos_q;
+  logic         [      EVENTS-1:0] event_pulse;
+  logic         [      EVENTS-1:0] sticky_q;
+  logic         [       ZONES-1:0] zone_valid_q;
+  logic         [ SYNC_QUAL_W-1:0] sync_qual_q;
+  logic         [SYNC_LIMIT_W-1:0] sync_acq_limit_q;
+  logic         [SYNC_LIMIT_W-1:0] sync_window_q;
+  logic         [     ERASE_W-1:0] erase_cfg_q;
+  logic         [      LOOP_W-1:0] loop_cfg_q;
+  logic         [   BIT_IDX_W-1:0] sync_pos_q;
 
-  logic         [   COUNTERS-1:0] count_clear;
-  logic         [   COUNTERS-1:0] count_event;
-  logic         [STS_COUNT_W-1:0] count_amount     [COUNTERS];
-  logic         [ APB_DATA_W-1:0] count            [COUNTERS];
+  logic         [    COUNTERS-1:0] count_clear;
+  logic         [    COUNTERS-1:0] count_event;
+  logic         [ STS_COUNT_W-1:0] count_amount     [COUNTERS];
+  logic         [  APB_DATA_W-1:0] count            [COUNTERS];
 
   // DECODE
   // The address is decoded in every cycle and registered. APB holds paddr from the setup phase
@@ -278,13 +276,13 @@ module tcr_regs_apb
         zone_valid_q <= write_merged[ZONES-1:0];
       end
       if (select_q[G_SYNC_QUAL]) begin
-        sync_qual_q <= write_merged[QUAL_W-1:0];
+        sync_qual_q <= write_merged[SYNC_QUAL_W-1:0];
       end
       if (select_q[G_SYNC_ACQ_LIMIT]) begin
-        sync_acq_limit_q <= write_merged[LIMIT_W-1:0];
+        sync_acq_limit_q <= write_merged[SYNC_LIMIT_W-1:0];
       end
       if (select_q[G_SYNC_WINDOW]) begin
-        sync_window_q <= write_merged[LIMIT_W-1:0];
+        sync_window_q <= write_merged[SYNC_LIMIT_W-1:0];
       end
       if (select_q[G_ERASE_CFG]) begin
         erase_cfg_q <= write_merged[ERASE_W-1:0];

@@ -2,56 +2,54 @@
 module tcr_cover_chk
   import tcr_pkg::*;
 #(
-    localparam int unsigned DEG_W  = $clog2(RS_PARITY + 1),
-    localparam int unsigned STEP_W = NCO_FRAC_W + 5,
-    localparam int unsigned REM_W  = 16
+    localparam int unsigned DEG_W = $clog2(RS_PARITY + 1)
 ) (
-    input logic                                                         clk,
-    input logic                                                         rst_n,
+    input logic                                                          clk,
+    input logic                                                          rst_n,
     // ports
-    input logic                                                         read_gate,
-    input logic        [     ZONE_W-1:0]                                zone_sel,
-    input logic                                                         m_axis_tvalid,
-    input logic                                                         m_axis_tready,
-    input logic                                                         evt_overrun,
-    input logic                                                         evt_abort,
+    input logic                                                          read_gate,
+    input logic        [      ZONE_W-1:0]                                zone_sel,
+    input logic                                                          m_axis_tvalid,
+    input logic                                                          m_axis_tready,
+    input logic                                                          evt_overrun,
+    input logic                                                          evt_abort,
     // unit connections
-    input logic                                                         pos_found,
-    input logic        [  BIT_IDX_W-1:0]                                pos_first_bit,
-    input logic                                                         snap_req,
-    input logic                                                         snap_error,
-    input sync_state_e                                                  sync_state,
-    input logic                                                         sym_done,
-    input logic        [INTERLEAVES-1:0][ERASE_CNT_W-1:0]               erase_count,
-    input logic        [INTERLEAVES-1:0][  ERASE_MAX-1:0][RS_POS_W-1:0] erase_pos,
-    input logic        [ERASE_CNT_W-1:0]                                erase_cap,
-    input logic        [           15:0]                                search_window,
+    input logic                                                          pos_found,
+    input logic        [   BIT_IDX_W-1:0]                                pos_first_bit,
+    input logic                                                          snap_req,
+    input logic                                                          snap_error,
+    input sync_state_e                                                   sync_state,
+    input logic                                                          sym_done,
+    input logic        [ INTERLEAVES-1:0][ERASE_CNT_W-1:0]               erase_count,
+    input logic        [ INTERLEAVES-1:0][  ERASE_MAX-1:0][RS_POS_W-1:0] erase_pos,
+    input logic        [ ERASE_CNT_W-1:0]                                erase_cap,
+    input logic        [SYNC_LIMIT_W-1:0]                                search_window,
     // timing recovery probes
-    input logic                                                         itr_busy,
-    input logic        [            1:0]                                itr_state,
-    input logic        [            3:0]                                since_fall,
-    input logic                                                         start_req,
-    input logic signed [     STEP_W-1:0]                                step,
-    input logic        [    OMEGA_W-1:0]                                kick,
-    input logic                                                         group_valid,
-    input logic        [     LANE_W-1:0]                                left_count,
+    input logic                                                          itr_busy,
+    input logic        [             1:0]                                itr_state,
+    input logic        [             3:0]                                since_fall,
+    input logic                                                          start_req,
+    input logic signed [   NCO_POS_W-1:0]                                step,
+    input logic        [     OMEGA_W-1:0]                                kick,
+    input logic                                                          group_valid,
+    input logic        [      LANE_W-1:0]                                left_count,
     // sync probes
-    input logic                                                         sync_found,
-    input logic                                                         sync_qualified,
-    input logic        [  BIT_IDX_W-1:0]                                sync_first_bit,
-    input logic        [      LANES-1:0][            1:0]               mark_dist,
-    input logic        [      REM_W-1:0]                                window_left,
-    input logic        [      LANES-1:0]                                qual_lane_word,
-    input logic        [      LANES-1:0]                                qual_lane_field_end,
-    input sync_state_e                                                  sync_state_q,
+    input logic                                                          sync_found,
+    input logic                                                          sync_qualified,
+    input logic        [   BIT_IDX_W-1:0]                                sync_first_bit,
+    input logic        [       LANES-1:0][SYNC_DIST_W-1:0]               mark_dist,
+    input logic        [SYNC_LIMIT_W-1:0]                                window_left,
+    input logic        [       LANES-1:0]                                qual_lane_word,
+    input logic        [       LANES-1:0]                                qual_lane_field_end,
+    input sync_state_e                                                   sync_state_q,
     // RS decoder probes
-    input logic                                                         verdict,
-    input logic                                                         verdict_pass,
-    input logic        [      DEG_W-1:0]                                verdict_degree,
-    input logic        [ERASE_CNT_W-1:0]                                verdict_erasures,
+    input logic                                                          verdict,
+    input logic                                                          verdict_pass,
+    input logic        [       DEG_W-1:0]                                verdict_degree,
+    input logic        [ ERASE_CNT_W-1:0]                                verdict_erasures,
     // zone table probes
-    input logic        [      ZONES-1:0]                                pending,
-    input logic        [      ZONES-1:0]                                in_use
+    input logic        [       ZONES-1:0]                                pending,
+    input logic        [       ZONES-1:0]                                in_use
 );
 
   default clocking cb @(posedge clk);
@@ -59,8 +57,8 @@ module tcr_cover_chk
 
   default disable iff (!rst_n);
 
-  localparam logic [STEP_W-1:0] STEP_MIN = STEP_W'(1) << NCO_FRAC_W;
-  localparam logic [STEP_W-1:0] STEP_MAX = STEP_W'(19_173_961);  // largest Q2.24 below 8/7
+  localparam logic [NCO_POS_W-1:0] STEP_MIN = NCO_POS_W'(1) << NCO_FRAC_W;
+  localparam logic [NCO_POS_W-1:0] STEP_MAX = NCO_POS_W'(19_173_961);  // largest Q2.24 below 8/7
   localparam int unsigned PAD_INDEX = RS_K - 1;
 
   // tcr_itr state encoding
@@ -160,9 +158,9 @@ module tcr_cover_chk
 
   // TIMING LOOP AND GEARBOX
   c_step_at_min :
-  cover property (itr_state == ITR_RUN && STEP_W'(step) == STEP_MIN);
+  cover property (itr_state == ITR_RUN && NCO_POS_W'(step) == STEP_MIN);
   c_step_at_max :
-  cover property (itr_state == ITR_RUN && STEP_W'(step) + STEP_W'(kick) == STEP_MAX);
+  cover property (itr_state == ITR_RUN && NCO_POS_W'(step) + NCO_POS_W'(kick) == STEP_MAX);
 
   c_leftover_0 :
   cover property (group_valid && left_count == 3'd0);
