@@ -1,4 +1,4 @@
-// Loop filter of the timing recovery: step integrator, proportional step, zero-phase jump.
+// Second-order loop filter of the timing recovery, with the zero-phase jump.
 module tcr_itr_loop
   import tcr_pkg::*;
 #(
@@ -11,7 +11,7 @@ module tcr_itr_loop
     input logic freeze,
     input logic [LOOP_SHIFT_W-1:0] kp_track,
     input logic [LOOP_SHIFT_W-1:0] ki_track,
-    // acquisition error, registered in the ADC word before its use
+    // acquisition error, two ADC words ahead of the word it steers
     input logic acq_valid,
     input logic signed [LOOP_PROP_W-1:0] acq_prop,
     input logic signed [LOOP_DELTA_W-1:0] acq_delta,
@@ -36,9 +36,9 @@ module tcr_itr_loop
 );
 
   localparam int unsigned TRACK_LAG = 20;  // words from a tracking error's word to its use
-  localparam int unsigned FIFO_DEPTH = 16;
-  localparam int unsigned PTR_W = $clog2(FIFO_DEPTH);
+  localparam int unsigned PTR_W = $clog2(TRACK_QUEUE_DEPTH);
   localparam int unsigned INT_W = LOOP_INT_FRAC + 2;
+  localparam int unsigned LOW_BITS = LOOP_INT_FRAC - NCO_FRAC_W;  // integrator bits below the step
   localparam int unsigned BOUND_W = OMEGA_W + 1;
   localparam int unsigned PROP_SHIFT = 12;
   localparam int unsigned DELTA_SHIFT = 20;
@@ -49,9 +49,9 @@ module tcr_itr_loop
   typedef logic signed [BOUND_W+1:0] excess_t;
 
   localparam logic [OMEGA_W-1:0] STEP_MIN = OMEGA_W'(1) << NCO_FRAC_W;
-  localparam logic [OMEGA_W-1:0] STEP_MAX = OMEGA_W'(19_173_961);  // largest Q2.24 below 8/7
-  localparam logic [INT_W-1:0] INT_MIN = INT_W'(STEP_MIN) << (LOOP_INT_FRAC - NCO_FRAC_W);
-  localparam logic [INT_W-1:0] INT_MAX = ((INT_W'(STEP_MAX) + 1'b1) << (LOOP_INT_FRAC - NCO_FRAC_W)) - 1'b1;
+  localparam logic [OMEGA_W-1:0] STEP_MAX = LOOP_STEP_MAX;
+  localparam logic [INT_W-1:0] INT_MIN = INT_W'(STEP_MIN) << LOW_BITS;
+  localparam logic [INT_W-1:0] INT_MAX = ((INT_W'(STEP_MAX) + 1'b1) << LOW_BITS) - 1'b1;
   localparam logic signed [LOOP_PROP_W-1:0] PROP_LIMIT = LOOP_PROP_W'(1) <<< (NCO_FRAC_W - 2);
   localparam logic signed [LOOP_DELTA_W-1:0] DELTA_LIMIT = LOOP_DELTA_W'(1) <<< (LOOP_INT_FRAC + 1);
 
@@ -62,8 +62,7 @@ module tcr_itr_loop
       input logic signed [TED_ERROR_W-1:0] value, input logic [LOOP_SHIFT_W-1:0] shift);
     logic signed [TED_ERROR_W+PROP_SHIFT-1:0] shifted;
     if (shift == '0) return '0;
-    shifted = (TED_ERROR_W + PROP_SHIFT)'(value) <<< PROP_SHIFT;
-    shifted = shifted >>> shift;
+    shifted = ((TED_ERROR_W + PROP_SHIFT)'(value) <<< PROP_SHIFT) >>> shift;
     if (shifted > (TED_ERROR_W + PROP_SHIFT)'(PROP_LIMIT)) return PROP_LIMIT;
     if (shifted < -(TED_ERROR_W + PROP_SHIFT)'(PROP_LIMIT)) return -PROP_LIMIT;
     return LOOP_PROP_W'(shifted);
@@ -73,8 +72,7 @@ module tcr_itr_loop
       input logic signed [TED_ERROR_W-1:0] value, input logic [LOOP_SHIFT_W-1:0] shift);
     logic signed [DELTA_WIDE-1:0] shifted;
     if (shift == '0) return '0;
-    shifted = DELTA_WIDE'(value) <<< DELTA_SHIFT;
-    shifted = shifted >>> shift;
+    shifted = (DELTA_WIDE'(value) <<< DELTA_SHIFT) >>> shift;
     if (shifted > DELTA_WIDE'(DELTA_LIMIT)) return DELTA_LIMIT;
     if (shifted < -DELTA_WIDE'(DELTA_LIMIT)) return -DELTA_LIMIT;
     return LOOP_DELTA_W'(shifted);
@@ -86,7 +84,7 @@ module tcr_itr_loop
     logic signed [TED_ERROR_W-1:0] error;
   } entry_t;
 
-  entry_t                         fifo_q        [FIFO_DEPTH];
+  entry_t                         fifo_q        [TRACK_QUEUE_DEPTH];
   logic        [       PTR_W-1:0] head_q;
   logic        [       PTR_W-1:0] tail_q;
   logic        [         PTR_W:0] fill_q;
@@ -163,10 +161,9 @@ module tcr_itr_loop
   // ERROR OF THIS ADC WORD
   // The error is registered once more ahead of its ADC word, so the selection
   // between the two detectors stays out of the integrator and step sums. The
-  // increment is saturated at 2^34, beyond the integrator's window, so the cut
+  // increment is saturated at 2^CUT, beyond the integrator's window, so the cut
   // never changes the clamped result.
-  localparam int unsigned OFFSET_W = 36;
-  localparam int unsigned LOW_BITS = LOOP_INT_FRAC - NCO_FRAC_W;  // integrator bits below the step
+  localparam int unsigned OFFSET_W = LOOP_OFFSET_W;
   localparam int unsigned CUT = OFFSET_W - 2;
 
   typedef logic signed [OFFSET_W-1:0] offset_t;
@@ -200,8 +197,8 @@ module tcr_itr_loop
   // I is kept as an offset from a base B, which is the window's low end with
   // its 16 bits below the step cleared, so I / 2^16 is B / 2^16 plus the
   // offset's upper bits with no carry from below. The window is narrower than
-  // 2^34, so the clamp tests are 36-bit sums instead of 44-bit ones. Multiples
-  // and bounds of the step are one ADC word behind the integrator.
+  // 2^CUT, so the clamp tests are OFFSET_W-bit sums instead of full-width ones.
+  // Multiples and bounds of the step are one ADC word behind the integrator.
   logic [INT_W-1:0] integ_low_q;  // read's omega less 1/256 of it, within the step range
   logic [INT_W-1:0] integ_high_q;  // read's omega plus 1/256 of it
   logic [INT_W-1:0] omega_low;
@@ -245,8 +242,8 @@ module tcr_itr_loop
 
   // The integrator's window covers twice the rate offsets it must track, so
   // errors of a false 2T detection cannot run it off.
-  assign omega_low  = (INT_W'(omega) << (LOOP_INT_FRAC - NCO_FRAC_W)) - (INT_W'(omega) << (LOOP_INT_FRAC - NCO_FRAC_W - 8));
-  assign omega_high = (INT_W'(omega) << (LOOP_INT_FRAC - NCO_FRAC_W)) + (INT_W'(omega) << (LOOP_INT_FRAC - NCO_FRAC_W - 8));
+  assign omega_low  = (INT_W'(omega) << LOW_BITS) - (INT_W'(omega) << (LOW_BITS - LOOP_WINDOW_SHIFT));
+  assign omega_high = (INT_W'(omega) << LOW_BITS) + (INT_W'(omega) << (LOW_BITS - LOOP_WINDOW_SHIFT));
   assign window_base = {integ_low_q[INT_W-1:LOW_BITS], LOW_BITS'(0)};
   assign omega_wide = INT_W'(read_omega_q) << LOW_BITS;
 
@@ -342,12 +339,16 @@ module tcr_itr_loop
 
   jump_state_e               jump_state_q;
   logic                      jump_start;
+  logic                      jump_first;  // first ADC word of a jump
   logic        [OMEGA_W-1:0] jump_eighth;
+  logic                      jump_cut;  // the eighth exceeds the room below the step maximum
   logic        [OMEGA_W-1:0] rest_seven_q;
   logic        [OMEGA_W-1:0] rest_eight_q;
 
   assign jump_start = jump_valid && !freeze;
-  assign jump_eighth = jump >> 3;
+  assign jump_first = jump_start && jump_state_q == JUMP_IDLE;
+  assign jump_eighth = jump >> LANE_W;
+  assign jump_cut = bound_t'(jump_eighth) > high_q;
   assign remaining   = (jump_state_q == JUMP_FIRST) ?
       ((count_before == LANE_COUNT_W'(LANES)) ? rest_eight_q : rest_seven_q) : jump_q;
   assign jump_active = jump_start || jump_state_q != JUMP_IDLE;
@@ -385,12 +386,12 @@ module tcr_itr_loop
             jump_state_q <= JUMP_WAIT;
             // An eighth that is not cut leaves the jump's three low bits after
             // eight steps, and one eighth more after seven.
-            if (bound_t'(jump_eighth) > high_q) begin
-              rest_seven_q <= jump - OMEGA_W'(7) * OMEGA_W'(high_q);
-              rest_eight_q <= jump - OMEGA_W'(8) * OMEGA_W'(high_q);
+            if (jump_cut) begin
+              rest_seven_q <= jump - OMEGA_W'(LANES - 1) * OMEGA_W'(high_q);
+              rest_eight_q <= jump - OMEGA_W'(LANES) * OMEGA_W'(high_q);
             end else begin
-              rest_seven_q <= jump_eighth + OMEGA_W'(jump[2:0]);
-              rest_eight_q <= OMEGA_W'(jump[2:0]);
+              rest_seven_q <= jump_eighth + OMEGA_W'(jump[LANE_W-1:0]);
+              rest_eight_q <= OMEGA_W'(jump[LANE_W-1:0]);
             end
           end
         end
@@ -419,12 +420,6 @@ module tcr_itr_loop
     if (bound_t'(term) > high) return pos_t'(STEP_MAX) * times;
     return base + pos_t'(term) * times;
   endfunction
-
-  logic jump_first;
-  logic jump_cut;
-
-  assign jump_first = jump_start && jump_state_q == JUMP_IDLE;
-  assign jump_cut   = bound_t'(jump_eighth) > high_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

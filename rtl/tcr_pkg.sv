@@ -182,4 +182,16 @@ package tcr_pkg;
     SYNC_WAIT_GATE_LOW = 3'd4
   } sync_state_e;
 
+  // TIMING RECOVERY
+  localparam int unsigned PATTERN_PHASE_W = 2;  // bit within the four-bit 2T period
+  localparam logic [OMEGA_W-1:0] LOOP_STEP_MAX = OMEGA_W'(19_173_961);  // largest Q2.24 below 8/7
+  localparam int unsigned TRACK_QUEUE_DEPTH = 16;  // tracking errors waiting for their word
+  // The integrator window is omega plus or minus 1/2^LOOP_WINDOW_SHIFT of it,
+  // which stays below 2^(LOOP_OFFSET_W - 2) at integrator scale because omega
+  // is below 2. The two extra bits hold the sign and the sum of an offset and
+  // a cut increment.
+  localparam int unsigned LOOP_WINDOW_SHIFT = 8;
+  localparam int unsigned LOOP_OFFSET_W =
+      OMEGA_W + LOOP_INT_FRAC - NCO_FRAC_W - LOOP_WINDOW_SHIFT + 2;
+
 endpackage
