@@ -30,6 +30,7 @@ module tcr_itr
   localparam int unsigned HIT_LAG = 2;  // last-tap cycle to the last-bit check
   localparam int unsigned REF_STAGES = LAST_REF_DELAY - HIT_LAG;
   localparam int unsigned B2B_STAGES = B2B_REQ_DELAY - HIT_LAG;
+  localparam int unsigned ACQ_START_LAG = 2;  // jump's last kick to the first acquisition word
 
   typedef enum logic [1:0] {
     ITR_IDLE,
@@ -38,91 +39,91 @@ module tcr_itr
     ITR_ZONE_ERROR
   } itr_state_e;
 
-  itr_state_e                                   state_q;
-  logic                                         busy;
-  logic                                         start;
-  logic        [     START_W-1:0]               since_start_q;
-  logic        [      FALL_W-1:0]               since_fall_q;
-  logic                                         gate_ok;
-  logic                                         gate_now;
-  logic                                         last_cycle;
-  logic                                         start_req_q;
+  itr_state_e                                      state_q;
+  logic                                            busy;
+  logic                                            start;
+  logic        [        START_W-1:0]               since_start_q;
+  logic        [         FALL_W-1:0]               since_fall_q;
+  logic                                            gate_ok;
+  logic                                            gate_now;
+  logic                                            last_cycle;
+  logic                                            start_req_q;
 
-  logic                                         nco_load;
-  logic                                         nco_advance;
-  logic        [LANE_COUNT_W-1:0]               nco_count;
-  logic        [       LANES-1:0][  LANE_W-1:0] nco_tap_base;
-  logic        [       LANES-1:0][ PHASE_W-1:0] nco_phase;
-  logic                                         nco_final;
+  logic                                            nco_load;
+  logic                                            nco_advance;
+  logic        [   LANE_COUNT_W-1:0]               nco_count;
+  logic        [          LANES-1:0][  LANE_W-1:0] nco_tap_base;
+  logic        [          LANES-1:0][ PHASE_W-1:0] nco_phase;
+  logic                                            nco_final;
 
-  logic                                         group_valid_q;
-  logic        [LANE_COUNT_W-1:0]               group_count_q;
-  logic                                         group_gate_q;
-  logic                                         group_final_q;
+  logic                                            group_valid_q;
+  logic        [   LANE_COUNT_W-1:0]               group_count_q;
+  logic                                            group_gate_q;
+  logic                                            group_final_q;
 
-  logic        [ LANES*ADC_W-1:0]               adc_q;
-  logic        [ LANES*ADC_W-1:0]               adc_prev_q;
-  logic        [     2*LANES-1:0][   ADC_W-1:0] window;
-  logic        [       LANES-1:0][SAMPLE_W-1:0] lane_sample;
+  logic        [    LANES*ADC_W-1:0]               adc_q;
+  logic        [    LANES*ADC_W-1:0]               adc_prev_q;
+  logic        [        2*LANES-1:0][   ADC_W-1:0] window;
+  logic        [          LANES-1:0][SAMPLE_W-1:0] lane_sample;
 
-  logic signed [   NCO_POS_W-1:0]               step_mult          [STEPS];
-  logic        [     OMEGA_W-1:0]               kick;
-  logic        [     OMEGA_W-1:0]               freq;
-  logic        [     OMEGA_W-1:0]               omega_q;
-  logic                                         loop_on_q;
-  logic        [LOOP_SHIFT_W-1:0]               kp_acq_q;
-  logic        [LOOP_SHIFT_W-1:0]               ki_acq_q;
-  logic        [LOOP_SHIFT_W-1:0]               kp_track_q;
-  logic        [LOOP_SHIFT_W-1:0]               ki_track_q;
-  logic        [   BIT_IDX_W-1:0]               group_first_q;
-  logic                                         boundary_pending_q;
-  logic        [  WORD_IDX_W-1:0]               boundary_word_q;
-  logic                                         boundary_pass;
-  logic                                         track_known_q;
-  logic        [  WORD_IDX_W-1:0]               track_word_q;
-  logic        [             1:0]               end_line_q;
-  logic                                         acq_started_q;
-  logic                                         first_sector_q;
-  logic        [LOOP_SHIFT_W-1:0]               acq_ki;
-  logic                                         acq_enable;
-  logic                                         acq_valid;
-  logic                                         acq_stop;
-  logic signed [ LOOP_PROP_W-1:0]               acq_prop;
-  logic signed [LOOP_DELTA_W-1:0]               acq_delta;
-  logic        [  WORD_IDX_W-1:0]               out_word_q;
-  logic        [  WORD_IDX_W-1:0]               out_index;
-  logic                                         detect;
-  logic        [  WORD_IDX_W-1:0]               detect_word;
-  logic                                         jump_valid;
-  logic        [     OMEGA_W-1:0]               jump;
-  logic                                         jump_end;
-  logic        [             1:0]               pattern;
+  logic signed [      NCO_POS_W-1:0]               step_mult          [STEPS];
+  logic        [        OMEGA_W-1:0]               kick;
+  logic        [        OMEGA_W-1:0]               freq;
+  logic        [        OMEGA_W-1:0]               omega_q;
+  logic                                            loop_on_q;
+  logic        [   LOOP_SHIFT_W-1:0]               kp_acq_q;
+  logic        [   LOOP_SHIFT_W-1:0]               ki_acq_q;
+  logic        [   LOOP_SHIFT_W-1:0]               kp_track_q;
+  logic        [   LOOP_SHIFT_W-1:0]               ki_track_q;
+  logic        [      BIT_IDX_W-1:0]               group_first_q;
+  logic                                            boundary_pending_q;
+  logic                                            boundary_pass;
+  logic                                            track_known_q;
+  logic        [     WORD_IDX_W-1:0]               track_word_q;
+  logic                                            track_pass;
+  logic        [  ACQ_START_LAG-1:0]               end_line_q;
+  logic                                            acq_started_q;
+  logic                                            first_sector_q;
+  logic        [   LOOP_SHIFT_W-1:0]               acq_ki;
+  logic                                            acq_enable;
+  logic                                            acq_valid;
+  logic                                            acq_stop;
+  logic signed [    LOOP_PROP_W-1:0]               acq_prop;
+  logic signed [   LOOP_DELTA_W-1:0]               acq_delta;
+  logic        [     WORD_IDX_W-1:0]               out_word_q;
+  logic        [     WORD_IDX_W-1:0]               out_index;
+  logic                                            detect;
+  logic        [     WORD_IDX_W-1:0]               detect_word;
+  logic                                            jump_valid;
+  logic        [        OMEGA_W-1:0]               jump;
+  logic                                            jump_end;
+  logic        [PATTERN_PHASE_W-1:0]               pattern;
 
-  logic        [  WORD_IDX_W-1:0]               word_index;
-  logic                                         word_planned;
-  logic                                         sector_mark;
+  logic        [     WORD_IDX_W-1:0]               word_index;
+  logic                                            word_planned;
+  logic                                            sector_mark;
 
-  logic                                         found_open;
-  logic                                         found_take;
-  logic                                         last_pending_q;
-  logic        [   BIT_IDX_W-1:0]               last_bit_q;
-  logic                                         sector_pending_q;
-  logic        [  WORD_IDX_W-1:0]               sector_word_q;
-  logic        [   BIT_IDX_W-1:0]               bit_count_q;
-  logic                                         counted_q;
-  logic                                         counted_gate_q;
-  logic                                         hit;
-  logic        [  REF_STAGES-1:0]               ref_line_q;
-  logic        [  B2B_STAGES-1:0]               b2b_line_q;
+  logic                                            found_open;
+  logic                                            found_take;
+  logic                                            last_pending_q;
+  logic        [      BIT_IDX_W-1:0]               last_bit_q;
+  logic                                            sector_pending_q;
+  logic        [     WORD_IDX_W-1:0]               sector_word_q;
+  logic        [      BIT_IDX_W-1:0]               bit_count_q;
+  logic                                            counted_q;
+  logic                                            counted_gate_q;
+  logic                                            hit;
+  logic        [     REF_STAGES-1:0]               ref_line_q;
+  logic        [     B2B_STAGES-1:0]               b2b_line_q;
 
-  logic                                         out_valid;
-  logic        [       LANES-1:0][SAMPLE_W-1:0] out_sample;
-  logic        [       LANES-1:0]               out_gate;
-  logic                                         out_read_start;
-  logic                                         out_sector_start;
-  logic                                         out_read_end;
-  logic                                         snap_req;
-  logic                                         snap_active;
+  logic                                            out_valid;
+  logic        [          LANES-1:0][SAMPLE_W-1:0] out_sample;
+  logic        [          LANES-1:0]               out_gate;
+  logic                                            out_read_start;
+  logic                                            out_sector_start;
+  logic                                            out_read_end;
+  logic                                            snap_req;
+  logic                                            snap_active;
 
   // READ CONTROL
   assign busy       = state_q != ITR_IDLE;
@@ -221,11 +222,12 @@ module tcr_itr
   // first tracking word or the next sector start, whichever comes first.
   // The sector boundary is noted from the registered group start, one cycle
   // after the NCO passes it, to keep the NCO's count off this path. The
-  // acquisition window already closes on the same test in that cycle.
-  assign boundary_pass = boundary_pending_q && group_first_q >= {boundary_word_q, LANE_SHIFT'(0)};
-  assign acq_enable = acq_started_q
-      && !(track_known_q && group_first_q >= {track_word_q, LANE_SHIFT'(0)})
-      && !(boundary_pending_q && group_first_q >= {boundary_word_q, LANE_SHIFT'(0)});
+  // acquisition window already closes on the same test in that cycle. The
+  // boundary passes a group or two before the gearbox plans the sector's first
+  // word, so it keeps a pending flag apart from sector_pending_q.
+  assign boundary_pass = boundary_pending_q && group_first_q >= {sector_word_q, LANE_SHIFT'(0)};
+  assign track_pass = track_known_q && group_first_q >= {track_word_q, LANE_SHIFT'(0)};
+  assign acq_enable = acq_started_q && !track_pass && !boundary_pass;
 
   // The group start adds the NCO's count to its three low bits only. The word
   // part steps by at most one, and its successor is kept in a register of its
@@ -233,9 +235,9 @@ module tcr_itr
   localparam int unsigned GROUP_WORD_W = BIT_IDX_W - LANE_SHIFT;
 
   logic [GROUP_WORD_W-1:0] group_word_plus_q;  // word part of group_first_q plus one
-  logic [  LANE_SHIFT+1:0] group_low_sum;
+  logic [LANE_SHIFT:0] group_low_sum;
 
-  assign group_low_sum = (LANE_SHIFT + 2)'(group_first_q[LANE_SHIFT-1:0]) + (LANE_SHIFT + 2)'(nco_count);
+  assign group_low_sum = (LANE_SHIFT + 1)'(group_first_q[LANE_SHIFT-1:0]) + (LANE_SHIFT + 1)'(nco_count);
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
@@ -253,17 +255,15 @@ module tcr_itr
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
       boundary_pending_q <= 1'b0;
-      boundary_word_q    <= '0;
       track_known_q      <= 1'b0;
       track_word_q       <= '0;
       end_line_q         <= '0;
       acq_started_q      <= 1'b0;
       first_sector_q     <= 1'b1;
     end else begin
-      end_line_q <= {end_line_q[0], jump_end};
+      end_line_q <= {end_line_q[ACQ_START_LAG-2:0], jump_end};
       if (found_take) begin
         boundary_pending_q <= 1'b1;
-        boundary_word_q <= WORD_IDX_W'((syncpos.first_bit + BIT_IDX_W'(FIELD_BITS + LANES - 1)) >> LANE_SHIFT);
       end else if (boundary_pass) begin
         boundary_pending_q <= 1'b0;
       end
@@ -279,7 +279,7 @@ module tcr_itr
           track_known_q <= 1'b1;
           track_word_q  <= ted.track_word;
         end
-        if (end_line_q[1]) begin
+        if (end_line_q[ACQ_START_LAG-1]) begin
           acq_started_q <= 1'b1;
         end
       end
@@ -296,7 +296,7 @@ module tcr_itr
       .rst_n       (rst_n),
       .group_valid (nco_advance),
       .group_count (nco_count),
-      .group_first (group_first_q[1:0]),
+      .group_first (group_first_q[PATTERN_PHASE_W-1:0]),
       .group_enable(acq_enable),
       .tap_base    (nco_tap_base),
       .phase       (nco_phase),
