@@ -7,16 +7,16 @@ module tcr_itr_acq
     // group in the NCO
     input logic group_valid,
     input logic [LANE_COUNT_W-1:0] group_count,
-    input logic [1:0] group_first,  // first bit index mod 4
+    input logic [PATTERN_PHASE_W-1:0] group_first,  // first bit index mod 4
     input logic group_enable,
     input logic [LANES-1:0][LANE_W-1:0] tap_base,
     input logic [LANES-1:0][PHASE_W-1:0] phase,
     // ADC window one cycle later, as the lanes see it
     input logic [2*LANES-1:0][ADC_W-1:0] window,
-    input logic [1:0] pattern,  // 2T phase from the zero-phase start
+    input logic [PATTERN_PHASE_W-1:0] pattern,  // 2T phase from the zero-phase start
     input logic [LOOP_SHIFT_W-1:0] kp,
     input logic [LOOP_SHIFT_W-1:0] ki,
-    // error of the group, used four ADC words after it
+    // error of the group, used five ADC words after it
     output logic acq_stop,  // a group broke the 2T pattern
     output logic acq_valid,
     output logic signed [LOOP_PROP_W-1:0] acq_prop,
@@ -30,15 +30,17 @@ module tcr_itr_acq
   localparam int unsigned PROP_SHIFT = 12;
   localparam int unsigned DELTA_SHIFT = 20;
   localparam logic signed [LOOP_PROP_W-1:0] PROP_LIMIT = LOOP_PROP_W'(1) <<< (NCO_FRAC_W - 2);
+  localparam logic [PATTERN_PHASE_W-1:0] PHASE_PLUS = 0;  // bit expected at +A
+  localparam logic [PATTERN_PHASE_W-1:0] PHASE_MINUS = 2;  // bit expected at -A
 
   typedef logic signed [QUARTER_W-1:0] quarter_t;
   typedef logic signed [ERROR_W-1:0] error_t;
 
   typedef struct packed {
-    logic                    valid;
-    logic                    enable;
-    logic [LANE_COUNT_W-1:0] count;
-    logic [1:0]              first;
+    logic                       valid;
+    logic                       enable;
+    logic [LANE_COUNT_W-1:0]    count;
+    logic [PATTERN_PHASE_W-1:0] first;
   } group_t;
 
   // POSITION
@@ -154,7 +156,7 @@ module tcr_itr_acq
   logic s2_enable;
   logic [LANE_COUNT_W-1:0] s2_count;
   quarter_t s2_value[LANES];
-  logic [1:0] s2_phase[LANES];  // pattern phase of each lane's bit
+  logic [PATTERN_PHASE_W-1:0] s2_phase[LANES];  // pattern phase of each lane's bit
   logic [LANES-1:0] s2_used;  // lanes that hold a bit of the group
 
   always_ff @(posedge clk) begin
@@ -176,7 +178,7 @@ module tcr_itr_acq
   // Lane controls are set a stage early to keep the detector's sum short.
   always_ff @(posedge clk) begin
     for (int j = 0; j < LANES; j++) begin
-      s2_phase[j] <= s1_group.first + pattern + 2'(j);
+      s2_phase[j] <= s1_group.first + pattern + PATTERN_PHASE_W'(j);
     end
   end
 
@@ -216,7 +218,7 @@ module tcr_itr_acq
   logic [LANES-1:0] lane_used;
   logic [LANES-1:0] next_used;
   logic [LANES-1:0] lane_minus;
-  logic [1:0] first_phase;
+  logic [PATTERN_PHASE_W-1:0] first_phase;
   logic [CARRY_W-1:0] carry_next;
   logic [CARRY_W-1:0] s2_carry;
   term_t lane_term[LANES];
@@ -239,14 +241,14 @@ module tcr_itr_acq
   assign last_next   = s2_valid ? s2_value[LANE_W'(s2_count-1'b1)] : last_q;
 
   always_comb begin
-    logic [1:0] lane_phase;
+    logic [PATTERN_PHASE_W-1:0] lane_phase;
     for (int j = 0; j < LANES; j++) begin
       lane_used[j] = LANE_COUNT_W'(j) < s1_group.count;
     end
     next_used = lane_used >> 1;
 
     for (int j = 0; j < LANES; j++) begin
-      lane_phase = first_phase + 2'(j);
+      lane_phase = first_phase + PATTERN_PHASE_W'(j);
       lane_minus[j] = lane_phase[0] && lane_used[j] && lane_phase[1];
       if (lane_phase[0] && next_used[j]) begin
         lane_term[j] = term_t'(lane_value[j]) <<< 1;
@@ -298,8 +300,8 @@ module tcr_itr_acq
     for (int j = 0; j < LANES; j++) begin
       if (s2_used[j]) begin
         case (s2_phase[j])
-          2'd0: broken = broken || s2_value[j] <= 0;
-          2'd2: broken = broken || s2_value[j] >= 0;
+          PHASE_PLUS: broken = broken || s2_value[j] <= 0;
+          PHASE_MINUS: broken = broken || s2_value[j] >= 0;
           default: ;
         endcase
       end
@@ -321,8 +323,7 @@ module tcr_itr_acq
                                                             input logic [LOOP_SHIFT_W-1:0] shift);
     logic signed [ERROR_W+PROP_SHIFT-1:0] shifted;
     if (shift == '0) return '0;
-    shifted = (ERROR_W + PROP_SHIFT)'(value) <<< PROP_SHIFT;
-    shifted = shifted >>> shift;
+    shifted = ((ERROR_W + PROP_SHIFT)'(value) <<< PROP_SHIFT) >>> shift;
     if (shifted > (ERROR_W + PROP_SHIFT)'(PROP_LIMIT)) return PROP_LIMIT;
     if (shifted < -(ERROR_W + PROP_SHIFT)'(PROP_LIMIT)) return -PROP_LIMIT;
     return LOOP_PROP_W'(shifted);

@@ -2,26 +2,27 @@
 module tcr_itr_detect
   import tcr_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                clear,              // read start
-    input  logic [   OMEGA_W-1:0]               omega,
+    input  logic                                     clk,
+    input  logic                                     rst_n,
+    input  logic                                     clear,              // read start
+    input  logic [        OMEGA_W-1:0]               omega,
     // output words
-    input  logic                                word_valid,
-    input  logic [     LANES-1:0][SAMPLE_W-1:0] word_sample,
-    input  logic                                word_read_start,
-    input  logic                                word_sector_start,
-    input  logic [WORD_IDX_W-1:0]               word_index,
+    input  logic                                     word_valid,
+    input  logic [          LANES-1:0][SAMPLE_W-1:0] word_sample,
+    input  logic                                     word_read_start,
+    input  logic                                     word_sector_start,
+    input  logic [     WORD_IDX_W-1:0]               word_index,
     // detection
-    output logic                                detect,
-    output logic [WORD_IDX_W-1:0]               detect_word,
+    output logic                                     detect,
+    output logic [     WORD_IDX_W-1:0]               detect_word,
     // zero-phase start
-    output logic                                jump_valid,
-    output logic [   OMEGA_W-1:0]               jump,
-    output logic [           1:0]               pattern             // 2T phase after the jump
+    output logic                                     jump_valid,
+    output logic [        OMEGA_W-1:0]               jump,
+    output logic [PATTERN_PHASE_W-1:0]               pattern             // 2T phase after the jump
 );
 
   localparam int unsigned RUN_WORDS = 4;
+  localparam int unsigned HISTORY = 3;  // bits of the previous word that the terms reach back to
   localparam int unsigned MIN_AMPLITUDE = 64;  // |C| + |S| of one word, interpolator LSBs
   localparam int unsigned DFT_W = SAMPLE_W + 3;  // one word's C or S
   localparam int unsigned SUM_W = DFT_W + $clog2(RUN_WORDS);
@@ -79,8 +80,8 @@ module tcr_itr_detect
 
   // QUARTER-RATE DFT OF ONE WORD
   // Lane i of every word is bit 8w + i, so its quarter-rate phase is i mod 4.
-  logic signed [SAMPLE_W-1:0] y[LANES+3];  // y[0] to y[2] are the previous word's last bits
-  logic signed [SAMPLE_W-1:0] last_q[3];
+  logic signed [SAMPLE_W-1:0] y[LANES+HISTORY];  // previous word's last bits first
+  logic signed [SAMPLE_W-1:0] last_q[HISTORY];
   dft_t cosine;
   dft_t sine;
   logic [SPREAD_W-1:0] spread;  // sum of |y(k) - y(k-2)|
@@ -88,11 +89,11 @@ module tcr_itr_detect
   logic [LANES-1:0] bend_sign;
 
   always_comb begin
-    for (int i = 0; i < 3; i++) begin
+    for (int i = 0; i < HISTORY; i++) begin
       y[i] = word_read_start ? '0 : last_q[i];
     end
     for (int i = 0; i < LANES; i++) begin
-      y[i+3] = $signed(word_sample[i]);
+      y[i+HISTORY] = $signed(word_sample[i]);
     end
   end
 
@@ -109,15 +110,15 @@ module tcr_itr_detect
     spread = '0;
     for (int i = 0; i < LANES; i++) begin
       case (i % 4)
-        0: cosine = cosine + dft_t'(y[i+3]);
-        1: sine = sine + dft_t'(y[i+3]);
-        2: cosine = cosine - dft_t'(y[i+3]);
-        default: sine = sine - dft_t'(y[i+3]);
+        0: cosine = cosine + dft_t'(y[i+HISTORY]);
+        1: sine = sine + dft_t'(y[i+HISTORY]);
+        2: cosine = cosine - dft_t'(y[i+HISTORY]);
+        default: sine = sine - dft_t'(y[i+HISTORY]);
       endcase
-      difference = (SAMPLE_W + 1)'(y[i+3]) - (SAMPLE_W + 1)'(y[i+1]);
+      difference = (SAMPLE_W + 1)'(y[i+HISTORY]) - (SAMPLE_W + 1)'(y[i+1]);
       magnitude = difference[SAMPLE_W] ? -difference : difference;
       spread = spread + SPREAD_W'(magnitude);
-      bend = (SAMPLE_W + 3)'(y[i+3]) + (SAMPLE_W + 3)'(y[i+1]) - (SAMPLE_W + 3)'(y[i+2])
+      bend = (SAMPLE_W + 3)'(y[i+HISTORY]) + (SAMPLE_W + 3)'(y[i+1]) - (SAMPLE_W + 3)'(y[i+2])
           - (SAMPLE_W + 3)'(y[i]);
       bend_negative = bend[SAMPLE_W+2];
       bend_flip[i] = bend ^ {(SAMPLE_W + 3) {bend_negative}};
@@ -127,11 +128,11 @@ module tcr_itr_detect
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int i = 0; i < 3; i++) begin
+      for (int i = 0; i < HISTORY; i++) begin
         last_q[i] <= '0;
       end
     end else if (word_valid) begin
-      for (int i = 0; i < 3; i++) begin
+      for (int i = 0; i < HISTORY; i++) begin
         last_q[i] <= y[LANES+i];
       end
     end
@@ -171,8 +172,9 @@ module tcr_itr_detect
   // 2T RUN
   // A word is 2T-like when its quarter-rate part M is at least 2/5 of its spread
   // and its residue at most half of it. Spread and residue ignore DC, and every
-  // test is a ratio, so the gain does not matter. Random data passes four words
-  // in a row about once in 50,000 positions.
+  // test is a ratio, so the gain does not matter. A detection needs RUN_WORDS
+  // such words in a row, which keeps a short 2T-like stretch of data from
+  // passing.
   logic [   AMP_W-1:0] amplitude;
   logic                like;
   logic                armed_q;
@@ -277,7 +279,7 @@ module tcr_itr_detect
 
   // QUADRANT AND OCTANT
   // Every quadrant folds (X, Y) onto |X| and |Y|, which swap places in quadrants 1 and 3.
-  logic [      1:0] quadrant;
+  logic [PATTERN_PHASE_W-1:0] quadrant;  // a quarter turn of the 2T period is one bit
   logic [MAG_W-1:0] along;
   logic [MAG_W-1:0] across;
 
@@ -346,14 +348,14 @@ module tcr_itr_detect
     end
   end
 
-  logic                    s3_valid;
-  logic [OCTANT_STEPS-1:0] s3_x_minor;
-  logic [OCTANT_STEPS-1:0] s3_y_minor;
-  logic                    s3_x_larger;
-  logic [OCTANT_STEPS-1:0] s3_passed;
-  logic                    s3_upper;
-  logic                    s3_zero;
-  logic [             1:0] s3_quadrant;
+  logic                       s3_valid;
+  logic [   OCTANT_STEPS-1:0] s3_x_minor;
+  logic [   OCTANT_STEPS-1:0] s3_y_minor;
+  logic                       s3_x_larger;
+  logic [   OCTANT_STEPS-1:0] s3_passed;
+  logic                       s3_upper;
+  logic                       s3_zero;
+  logic [PATTERN_PHASE_W-1:0] s3_quadrant;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -382,9 +384,11 @@ module tcr_itr_detect
   // count is the place of the last test that passes. Every fourth test gives
   // the coarse count, and the three tests below the first one that failed
   // give the rest.
-  localparam int unsigned COARSE = OCTANT_STEPS / 4;
+  localparam int unsigned FINE_STEPS = 4;  // tests per coarse step
+  localparam int unsigned FINE_W = $clog2(FINE_STEPS);
+  localparam int unsigned FINE = FINE_STEPS - 1;
+  localparam int unsigned COARSE = OCTANT_STEPS / FINE_STEPS;
   localparam int unsigned COARSE_W = $clog2(COARSE + 1);
-  localparam int unsigned FINE = 3;
 
   function automatic logic [COARSE_W-1:0] run_length(input logic [COARSE-1:0] passed);
     logic [  COARSE-1:0] last;
@@ -411,16 +415,16 @@ module tcr_itr_detect
 
   always_comb begin
     for (int j = 0; j < COARSE; j++) begin
-      coarse_passed[j] = s3_passed[4*j+3];
+      coarse_passed[j] = s3_passed[FINE_STEPS*j+FINE];
     end
     s3_coarse = run_length(coarse_passed);
     for (int i = 0; i < FINE; i++) begin
-      fine_passed[i] = s3_passed[INDEX_W'(s3_coarse)*INDEX_W'(4)+INDEX_W'(i)];
+      fine_passed[i] = s3_passed[INDEX_W'(s3_coarse)*INDEX_W'(FINE_STEPS)+INDEX_W'(i)];
     end
     if (s3_coarse != COARSE_W'(COARSE)) begin
-      octant_count = {COARSE_W'(s3_coarse), 2'(run_length(COARSE'(fine_passed)))};
+      octant_count = {COARSE_W'(s3_coarse), FINE_W'(run_length(COARSE'(fine_passed)))};
     end else begin
-      octant_count = (INDEX_W + 1)'(s3_coarse) << 2;
+      octant_count = (INDEX_W + 1)'(s3_coarse) << FINE_W;
     end
   end
 
@@ -443,11 +447,11 @@ module tcr_itr_detect
     end
   end
 
-  logic                 s4_valid;
-  logic [PARTIAL_W-1:0] s4_low;
-  logic [PARTIAL_W-1:0] s4_high;
-  logic                 s4_turned;  // q is not zero
-  logic [          1:0] s4_quadrant;
+  logic                       s4_valid;
+  logic [      PARTIAL_W-1:0] s4_low;
+  logic [      PARTIAL_W-1:0] s4_high;
+  logic                       s4_turned;  // q is not zero
+  logic [PATTERN_PHASE_W-1:0] s4_quadrant;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -477,7 +481,7 @@ module tcr_itr_detect
       jump_valid <= s4_valid;
       if (s4_valid) begin
         jump <= OMEGA_W'((((OMEGA_W + FRAC_W)'(s4_high) << LOW_W) + (OMEGA_W + FRAC_W)'(s4_low)) >> FRAC_W);
-        pattern <= s4_quadrant + 2'(s4_turned);
+        pattern <= s4_quadrant + PATTERN_PHASE_W'(s4_turned);
       end
     end
   end
