@@ -2,63 +2,69 @@
 module tcr_itr_chk
   import tcr_pkg::*;
 (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           read_gate,
+    input logic clk,
+    input logic rst_n,
+    input logic read_gate,
     // read control
-    input logic                           busy,
-    input logic                           start,
-    input logic                           gate_ok,
-    input logic                           gate_now,
-    input logic                           zone_error,
+    input logic busy,
+    input logic start,
+    input logic gate_ok,
+    input logic gate_now,
+    input logic zone_error,
     // snapshot
-    input logic                           snap_req,
-    input logic                           snap_active,
-    input logic                           snap_ready,
-    input logic                           start_req,
+    input logic snap_req,
+    input logic snap_active,
+    input logic snap_ready,
+    input logic start_req,
     // NCO
-    input logic                           nco_load,
-    input logic        [     OMEGA_W-1:0] omega,
-    input logic                           nco_advance,
-    input logic        [LANE_COUNT_W-1:0] nco_count,
-    input logic signed [   NCO_POS_W-1:0] nco_first,
-    input logic signed [   NCO_POS_W-1:0] nco_step,
-    input logic signed [   NCO_POS_W-1:0] nco_mult        [LANES+1],
-    input logic        [     OMEGA_W-1:0] nco_kick,
+    input logic nco_load,
+    input logic [OMEGA_W-1:0] omega,
+    input logic nco_advance,
+    input logic [LANE_COUNT_W-1:0] nco_count,
+    input logic signed [NCO_POS_W-1:0] nco_first,
+    input logic signed [NCO_POS_W-1:0] nco_step,
+    input logic signed [NCO_POS_W-1:0] nco_mult[LANES+1],
+    input logic [OMEGA_W-1:0] nco_kick,
     // loop
-    input logic                           freeze,
-    input logic signed [            35:0] integ,                      // integrator offset
-    input logic                           acq_valid,
-    input logic                           use_error,
-    input logic signed [            35:0] offset_low,
-    input logic signed [            35:0] offset_high,
-    input logic signed [            35:0] delta,
-    input logic                           track_valid,
-    input logic                           detect,
-    input logic                           jump_valid,
-    input logic        [     OMEGA_W-1:0] jump,
-    input logic        [     OMEGA_W-1:0] read_omega,
-    input logic                           track_push,
-    input logic                           track_pop,
-    input logic        [             4:0] track_fill,
-    input logic        [             7:0] track_head,
-    input logic        [             7:0] track_due,
-    input logic                           track_set,
-    input logic        [  WORD_IDX_W-1:0] track_word,
-    input logic        [   BIT_IDX_W-1:0] group_first,
+    input logic freeze,
+    input logic signed [LOOP_OFFSET_W-1:0] integ,  // integrator offset
+    input logic acq_valid,
+    input logic use_error,
+    input logic signed [LOOP_OFFSET_W-1:0] offset_low,
+    input logic signed [LOOP_OFFSET_W-1:0] offset_high,
+    input logic signed [LOOP_OFFSET_W-1:0] delta,
+    input logic track_valid,
+    input logic detect,
+    input logic jump_valid,
+    input logic [OMEGA_W-1:0] jump,
+    input logic [OMEGA_W-1:0] read_omega,
+    // tracking error queue
+    input logic track_clear,
+    input logic track_push,
+    input logic track_pop,
+    input logic [$clog2(TRACK_QUEUE_DEPTH):0] track_fill,
+    input logic [$clog2(TRACK_QUEUE_DEPTH)-1:0] track_head_index,
+    input logic [$clog2(TRACK_QUEUE_DEPTH)-1:0] track_tail_index,
+    input logic [TED_TAG_W-1:0] track_head,  // tag of the entry at the head
+    input logic [TED_TAG_W-1:0] track_due,
+    input logic track_set,
+    input logic [WORD_IDX_W-1:0] track_word,
+    input logic [BIT_IDX_W-1:0] group_first,
+    input logic boundary_pending,
     // sync result and last bit
-    input logic                           found,
-    input logic        [   BIT_IDX_W-1:0] first_bit,
-    input logic                           found_take,
-    input logic                           last_pending,
-    input logic        [   BIT_IDX_W-1:0] last_bit,
-    input logic                           last_ref,
+    input logic found,
+    input logic sector_pending,
+    input logic [BIT_IDX_W-1:0] first_bit,
+    input logic found_take,
+    input logic last_pending,
+    input logic [BIT_IDX_W-1:0] last_bit,
+    input logic last_ref,
     // output word
-    input logic                           out_valid,
-    input logic        [       LANES-1:0] out_gate,
-    input logic                           out_read_start,
-    input logic                           out_sector_start,
-    input logic                           out_read_end
+    input logic out_valid,
+    input logic [LANES-1:0] out_gate,
+    input logic out_read_start,
+    input logic out_sector_start,
+    input logic out_read_end
 );
 
   // NCO cycle of a group to its output word
@@ -69,8 +75,11 @@ module tcr_itr_chk
   localparam logic signed [NCO_POS_W-1:0] FIRST_MIN = -(NCO_POS_W'(LANES / 2) <<< NCO_FRAC_W);
   localparam logic [OMEGA_W+2:0] OMEGA_ONE = (OMEGA_W + 3)'(1) << NCO_FRAC_W;
   localparam logic signed [NCO_POS_W-1:0] STEP_MIN = NCO_POS_W'(1) <<< NCO_FRAC_W;
-  localparam logic signed [NCO_POS_W-1:0] STEP_MAX = NCO_POS_W'(19_173_961);
-  localparam int unsigned TRACK_FIFO_DEPTH = 16;
+  localparam logic signed [NCO_POS_W-1:0] STEP_MAX = NCO_POS_W'(LOOP_STEP_MAX);
+  localparam int unsigned FREEZE_SETTLE = 3;  // cycles a freeze takes to hold the step
+  localparam int unsigned TRACK_PTR_W = $clog2(TRACK_QUEUE_DEPTH);
+  localparam logic [TED_TAG_W-1:0] TAG_HALF = TED_TAG_W'(1) << (TED_TAG_W - 1);
+  localparam int unsigned SUM_W = LOOP_OFFSET_W + 2;
 
   typedef struct packed {
     logic                 group;
@@ -124,7 +133,7 @@ module tcr_itr_chk
   assign at_out       = line_q[OUT_LATENCY-1];
   assign words_before = at_out.first ? '0 : words_out_q;
   assign words_out    = words_before + BIT_IDX_W'(out_valid);
-  assign packed_bits  = words_out << $clog2(LANES);
+  assign packed_bits  = words_out << LANE_W;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -211,18 +220,18 @@ module tcr_itr_chk
   else $error("zero-phase jump not three cycles after the 2T detection");
 
   // The integrator's offset must be the clamp of its whole sum.
-  logic signed [37:0] whole_sum;
-  logic signed [35:0] clamped_q;
+  logic signed [        SUM_W-1:0] whole_sum;
+  logic signed [LOOP_OFFSET_W-1:0] clamped_q;
 
-  assign whole_sum = 38'(integ) + 38'(delta);
+  assign whole_sum = SUM_W'(integ) + SUM_W'(delta);
 
   always_ff @(posedge clk) begin
-    if (whole_sum < 38'(offset_low)) begin
+    if (whole_sum < SUM_W'(offset_low)) begin
       clamped_q <= offset_low;
-    end else if (whole_sum > 38'(offset_high)) begin
+    end else if (whole_sum > SUM_W'(offset_high)) begin
       clamped_q <= offset_high;
     end else begin
-      clamped_q <= 36'(whole_sum);
+      clamped_q <= LOOP_OFFSET_W'(whole_sum);
     end
   end
 
@@ -250,27 +259,73 @@ module tcr_itr_chk
 
   a_freeze_holds_step :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (freeze && !nco_load) [* 3] |=> (freeze -> $stable(
+      (freeze && !nco_load) [* FREEZE_SETTLE] |=> (freeze -> $stable(
       nco_step
   )))
   else $error("step moved while frozen");
 
-  a_track_fifo_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      track_push |-> track_fill < 5'(TRACK_FIFO_DEPTH) || track_pop)
-  else $error("tracking error queue overflow");
-
   // The queue's head must never be older than the word now due, or it would wait forever.
   a_track_on_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && !out_read_start && track_fill != '0 |-> 8'(track_head - track_due) < 8'd128)
+      out_valid && !out_read_start && track_fill != '0 |->
+      TED_TAG_W'(track_head - track_due) < TAG_HALF)
   else $error("tracking error of word tag %0d missed its word", track_head);
 
   // The first tracking word must be known before acquisition reaches it.
   a_track_word_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
-      track_set |-> group_first < {track_word, 3'b000})
+      track_set |-> group_first < {track_word, LANE_W'(0)})
   else $error("tracking word %0d known too late", track_word);
+
+  // The acquisition boundary passes no later than the gearbox plans the sector's first word.
+  a_boundary_before_sector :
+  assert property (@(posedge clk) disable iff (!rst_n) boundary_pending |-> sector_pending);
+
+  // TRACKING ERROR QUEUE
+  // A slot is held from its push to its pop. A pop frees its slot before a
+  // push in the same cycle takes it, because a full queue pushes into the
+  // slot it pops.
+  logic [TRACK_QUEUE_DEPTH-1:0] track_held_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || track_clear) begin
+      track_held_q <= '0;
+    end else begin
+      if (track_pop) begin
+        track_held_q[track_head_index] <= 1'b0;
+      end
+      if (track_push) begin
+        track_held_q[track_tail_index] <= 1'b1;
+      end
+    end
+  end
+
+  a_track_fill_held :
+  assert property (@(posedge clk) disable iff (!rst_n) track_fill == $countones(track_held_q))
+  else $error("tracking queue fill %0d differs from its held slots", track_fill);
+
+  a_track_fill_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_fill <= (TRACK_PTR_W + 1)'(TRACK_QUEUE_DEPTH));
+
+  a_track_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_push |-> track_fill < (TRACK_PTR_W + 1)'(TRACK_QUEUE_DEPTH) || track_pop)
+  else $error("tracking error queue overflow");
+
+  a_track_pop_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_pop |-> track_fill != '0 && track_held_q[track_head_index])
+  else $error("tracking error queue read while empty");
+
+  a_track_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_tail_index == track_head_index + TRACK_PTR_W'(track_fill))
+  else $error("tracking queue head, tail and fill disagree");
+
+  a_track_head_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_fill != '0 |-> track_held_q[track_head_index]);
 
   // GEARBOX
   // Every interpolated bit sits in an emitted word or in fewer than eight leftover bits.
@@ -343,19 +398,22 @@ module tcr_itr_chk
     logic                    final_group;
   } fv_group_t;
 
-  fv_group_t                  fv_group_q                                       [FV_GROUPS];
-  logic        [         2:0] fv_group_wr_q;
-  logic        [         2:0] fv_group_rd_q;
-  logic                       fv_fresh_q;  // no group yet since the read start
-  logic        [SAMPLE_W-1:0] fv_queue_q                                       [ FV_QUEUE];
-  logic        [         4:0] fv_fill_q;
-  logic                       fv_emit_q;
-  logic        [SAMPLE_W-1:0] fv_word_q                                        [    LANES];
-  logic                       fv_final_q;
-  logic                       fv_words_q;
-  logic                       fv_ended_q;
-  logic                       fv_armed_q;
-  int unsigned                fv_since_clear_q;
+  localparam int unsigned FV_GROUP_PTR_W = $clog2(FV_GROUPS);
+  localparam int unsigned FV_FILL_W = $clog2(FV_QUEUE + 1);
+
+  fv_group_t                        fv_group_q                                       [FV_GROUPS];
+  logic        [FV_GROUP_PTR_W-1:0] fv_group_wr_q;
+  logic        [FV_GROUP_PTR_W-1:0] fv_group_rd_q;
+  logic                             fv_fresh_q;  // no group yet since the read start
+  logic        [      SAMPLE_W-1:0] fv_queue_q                                       [ FV_QUEUE];
+  logic        [     FV_FILL_W-1:0] fv_fill_q;
+  logic                             fv_emit_q;
+  logic        [      SAMPLE_W-1:0] fv_word_q                                        [    LANES];
+  logic                             fv_final_q;
+  logic                             fv_words_q;
+  logic                             fv_ended_q;
+  logic                             fv_armed_q;
+  int unsigned                      fv_since_clear_q;
 
   always_ff @(posedge clk) begin
     automatic fv_group_t                group;
@@ -395,7 +453,7 @@ module tcr_itr_chk
             first: fv_fresh_q,
             final_group: u_gearbox.group_final
         };
-        fv_group_wr_q <= fv_group_wr_q + 3'd1;
+        fv_group_wr_q <= fv_group_wr_q + 1'b1;
       end
 
       fv_emit_q  <= 1'b0;
@@ -408,7 +466,7 @@ module tcr_itr_chk
       end
       if (u_gearbox.pack.group) begin
         group = fv_group_q[fv_group_rd_q];
-        fv_group_rd_q <= fv_group_rd_q + 3'd1;
+        fv_group_rd_q <= fv_group_rd_q + 1'b1;
         queue = fv_queue_q;
         fill  = group.first ? 0 : int'(fv_fill_q);
         if (group.first) begin
@@ -432,7 +490,7 @@ module tcr_itr_chk
           fill -= LANES;
         end
         fv_queue_q <= queue;
-        fv_fill_q  <= 5'(fill);
+        fv_fill_q  <= FV_FILL_W'(fill);
         fv_final_q <= group.final_group;
       end
     end
@@ -510,15 +568,20 @@ bind tcr_itr tcr_itr_chk u_itr_chk (
     .jump_valid      (jump_valid),
     .jump            (jump),
     .read_omega      (omega_q),
+    .track_clear     (u_loop.clear),
     .track_push      (u_loop.push),
     .track_pop       (u_loop.pop),
     .track_fill      (u_loop.fill_q),
+    .track_head_index(u_loop.head_q),
+    .track_tail_index(u_loop.tail_q),
     .track_head      (u_loop.fifo_q[u_loop.head_q].tag),
     .track_due       (u_loop.due_tag),
     .track_set       (ted.track_set),
     .track_word      (ted.track_word),
     .group_first     (group_first_q),
+    .boundary_pending(boundary_pending_q),
     .found           (syncpos.found),
+    .sector_pending  (sector_pending_q),
     .first_bit       (syncpos.first_bit),
     .found_take      (found_take),
     .last_pending    (last_pending_q),
