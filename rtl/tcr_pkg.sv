@@ -185,4 +185,16 @@ package tcr_pkg;
   localparam int unsigned SYNC_QUAL_W = 8;  // SYNC_QUAL.len
   localparam int unsigned SYNC_LIMIT_W = 16;  // SYNC_ACQ_LIMIT and SYNC_WINDOW
 
+  // TIMING RECOVERY
+  localparam int unsigned PATTERN_PHASE_W = 2;  // bit within the four-bit 2T period
+  localparam logic [OMEGA_W-1:0] LOOP_STEP_MAX = OMEGA_W'(19_173_961);  // largest Q2.24 below 8/7
+  localparam int unsigned TRACK_QUEUE_DEPTH = 16;  // tracking errors waiting for their word
+  // The integrator window is omega plus or minus 1/2^LOOP_WINDOW_SHIFT of it,
+  // which stays below 2^(LOOP_OFFSET_W - 2) at integrator scale because omega
+  // is below 2. The two extra bits hold the sign and the sum of an offset and
+  // a cut increment.
+  localparam int unsigned LOOP_WINDOW_SHIFT = 8;
+  localparam int unsigned LOOP_OFFSET_W =
+      OMEGA_W + LOOP_INT_FRAC - NCO_FRAC_W - LOOP_WINDOW_SHIFT + 2;
+
 endpackage
