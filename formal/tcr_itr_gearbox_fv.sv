@@ -4,15 +4,15 @@ module tcr_itr_gearbox_fv
 #(
     parameter int unsigned PLAN_DELAY = 4
 ) (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input logic                                     clear,
-    input logic                                     next_valid,
-    input logic [$clog2(LANES+1)-1:0]               next_count,
-    input logic                                     next_final,
-    input logic                                     next_gate,
-    input logic                                     sector_mark,
-    input logic [          LANES-1:0][SAMPLE_W-1:0] filler
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic                                  clear,
+    input logic                                  next_valid,
+    input logic [LANE_COUNT_W-1:0]               next_count,
+    input logic                                  next_final,
+    input logic                                  next_gate,
+    input logic                                  sector_mark,
+    input logic [       LANES-1:0][SAMPLE_W-1:0] filler
 );
 
 

@@ -17,7 +17,6 @@ module tcr_itr
 
   localparam int unsigned START_W = $clog2(ITR_START_DELAY + 1);
   localparam int unsigned FALL_W = $clog2(FLUSH_CYCLES + 1);
-  localparam int unsigned LANE_SHIFT = $clog2(LANES);
   localparam int unsigned STEPS = LANES + 1;
 
   // The snapshot is read one cycle after its latest ready cycle, and the NCO
@@ -225,28 +224,28 @@ module tcr_itr
   // acquisition window already closes on the same test in that cycle. The
   // boundary passes a group or two before the gearbox plans the sector's first
   // word, so it keeps a pending flag apart from sector_pending_q.
-  assign boundary_pass = boundary_pending_q && group_first_q >= {sector_word_q, LANE_SHIFT'(0)};
-  assign track_pass = track_known_q && group_first_q >= {track_word_q, LANE_SHIFT'(0)};
+  assign boundary_pass = boundary_pending_q && group_first_q >= {sector_word_q, LANE_W'(0)};
+  assign track_pass = track_known_q && group_first_q >= {track_word_q, LANE_W'(0)};
   assign acq_enable = acq_started_q && !track_pass && !boundary_pass;
 
   // The group start adds the NCO's count to its three low bits only. The word
   // part steps by at most one, and its successor is kept in a register of its
   // own, so the count drives a mux and no carry chain.
-  localparam int unsigned GROUP_WORD_W = BIT_IDX_W - LANE_SHIFT;
+  localparam int unsigned GROUP_WORD_W = BIT_IDX_W - LANE_W;
 
   logic [GROUP_WORD_W-1:0] group_word_plus_q;  // word part of group_first_q plus one
-  logic [LANE_SHIFT:0] group_low_sum;
+  logic [LANE_W:0] group_low_sum;
 
-  assign group_low_sum = (LANE_SHIFT + 1)'(group_first_q[LANE_SHIFT-1:0]) + (LANE_SHIFT + 1)'(nco_count);
+  assign group_low_sum = (LANE_W + 1)'(group_first_q[LANE_W-1:0]) + (LANE_W + 1)'(nco_count);
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
       group_first_q     <= '0;
       group_word_plus_q <= GROUP_WORD_W'(1);
     end else if (nco_advance) begin
-      group_first_q[LANE_SHIFT-1:0] <= group_low_sum[LANE_SHIFT-1:0];
-      if (group_low_sum[LANE_SHIFT]) begin
-        group_first_q[BIT_IDX_W-1:LANE_SHIFT] <= group_word_plus_q;
+      group_first_q[LANE_W-1:0] <= group_low_sum[LANE_W-1:0];
+      if (group_low_sum[LANE_W]) begin
+        group_first_q[BIT_IDX_W-1:LANE_W] <= group_word_plus_q;
         group_word_plus_q <= group_word_plus_q + 1'b1;
       end
     end
@@ -455,7 +454,7 @@ module tcr_itr
       sector_word_q    <= '0;
     end else if (found_take) begin
       sector_pending_q <= 1'b1;
-      sector_word_q <= WORD_IDX_W'((syncpos.first_bit + BIT_IDX_W'(FIELD_BITS + LANES - 1)) >> LANE_SHIFT);
+      sector_word_q <= WORD_IDX_W'((syncpos.first_bit + BIT_IDX_W'(FIELD_BITS + LANES - 1)) >> LANE_W);
     end else if (word_planned && sector_mark) begin
       sector_pending_q <= 1'b0;
     end

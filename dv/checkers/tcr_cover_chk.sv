@@ -58,7 +58,7 @@ module tcr_cover_chk
   default disable iff (!rst_n);
 
   localparam logic [NCO_POS_W-1:0] STEP_MIN = NCO_POS_W'(1) << NCO_FRAC_W;
-  localparam logic [NCO_POS_W-1:0] STEP_MAX = NCO_POS_W'(19_173_961);  // largest Q2.24 below 8/7
+  localparam logic [NCO_POS_W-1:0] STEP_MAX = NCO_POS_W'(LOOP_STEP_MAX);
   localparam int unsigned PAD_INDEX = RS_K - 1;
 
   // tcr_itr state encoding
