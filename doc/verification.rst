@@ -237,10 +237,10 @@ syndrome roots, the mark's NRZ levels). No logic that runs in a cycle is
 excluded. The interpolator table (rtl/tcr_interp_pkg.sv) holds constants
 only and has no coverage point.
 
-The figures below are from ``make coverage`` in a run of ``.ci/run`` from a
-clean clone, with the 85 regression lines that are not marked ``known`` and 9
-unit testbench runs, every one passing. The coverage step took 214 s with
-eight jobs.
+The figures below are from ``make coverage`` on the release 1.0 RTL, with
+the 92 regression lines that are not marked ``known`` and 9 unit testbench
+runs, every one passing. The coverage step took 305 s with four jobs while a
+layout ran beside it.
 
 .. list-table::
    :header-rows: 1
@@ -252,32 +252,31 @@ eight jobs.
      - 197 of 197 (100%)
      - 204 of 218 (93.6%)
    * - tcr_eq
-     - 109 of 114 (95.6%)
-     - 100 of 102 (98.0%)
+     - 107 of 112 (95.5%)
+     - 98 of 100 (98.0%)
    * - tcr_det
      - 107 of 107 (100%)
      - 101 of 102 (99.0%)
    * - tcr_sync
      - 45 of 45 (100%)
-     - 71 of 74 (95.9%)
+     - 69 of 72 (95.8%)
    * - tcr_moddec
-     - 63 of 80 (78.8%)
-     - 61 of 62 (98.4%)
+     - 81 of 81 (100%)
+     - 60 of 60 (100%)
    * - tcr_rsdec
      - 144 of 144 (100%)
      - 198 of 198 (100%)
    * - tcr_regs
-     - 52 of 75 (69.3%)
+     - 74 of 75 (98.7%)
      - 81 of 82 (98.8%)
    * - Total
-     - 717 of 762 (94.1%)
-     - 816 of 838 (97.4%)
+     - 755 of 761 (99.2%)
+     - 811 of 832 (97.5%)
 
 All 50 cover points are hit. The points still missed are:
 
-- branches and case items whose statement is a ``return`` in a function
-  (below), among them the 17 case items of ``decode_word`` in tcr_moddec and
-  the 22 items of the register file's address table in tcr_regs;
+- branches whose statement is a ``return`` in a function of tcr_itr_loop
+  (below);
 - the saturation of the equalizer's gain and DC accumulators and the lower
   tap limit, which eq_limits does not reach;
 - the integrator's upper clamp in tcr_itr_loop;
@@ -291,9 +290,10 @@ All 50 cover points are hit. The points still missed are:
 Verilator 5.052 counts no hit on a branch or case item of a function whose
 statement is a ``return``. For example, the ``return`` of the lower clamp in
 ``step_multiple`` (tcr_itr_loop) shows no hit although c_step_at_min is hit
-882 times, and ``decode_word`` runs for every codeword while none of its 17
-case items shows a hit. We keep these points in the figures as missed
-rather than exclude them.
+918 times. The address table of tcr_regs and ``decode_word`` of tcr_moddec
+were written with one ``return`` at their end, which Verilator counts, and
+we keep the remaining points in the figures as missed rather than exclude
+them.
 
 Detector BER on the design
 --------------------------
