@@ -5,6 +5,8 @@ SystemVerilog. It takes eight 6-bit ADC samples per clock and delivers
 corrected 4,096-byte sectors on a 64-bit AXI4-Stream, with a status sideband,
 event pulses and an APB4 register port. The target is ASAP7 at 384 MHz,
 constrained at 2,590 ps (the outermost zone's ADC clock divided by eight).
+This is release 1.0, which implements version 1.0 of the interface
+specification.
 
 ```
  adc_data ─► tcr_itr ─► tcr_eq ─► tcr_det ─► tcr_sync ─► tcr_moddec ─► tcr_rsdec ─► m_axis_*
@@ -105,8 +107,8 @@ The targets below run outside CI. The tools behind each step are listed in
 | `single_sector` on the synthesized netlist, started from X | passes | passes | `make gate-level` |
 | Control outputs known once reset ends, netlist started from X | all known | all known | `make gate-level` |
 | One-line RTL mutants | 30, at most two waived | 28 killed, M18 proved equivalent, M19 waived | `make mutants`, `make formal` |
-| Line coverage of the RTL, exclusions applied | at least 90% | 94.1% (717 of 762) | `make coverage` |
-| Branch coverage of the RTL, exclusions applied | at least 90% | 97.4% (816 of 838) | `make coverage` |
+| Line coverage of the RTL, exclusions applied | at least 90% | 99.2% (755 of 761) | `make coverage` |
+| Branch coverage of the RTL, exclusions applied | at least 90% | 97.5% (811 of 832) | `make coverage` |
 | Cover points of the test plan | every point hit | 50 of 50 | `make coverage` |
 | Run time of `.ci/run` from a clean clone, 8 cores | at most 30 min | 11 min 15 s | `.ci/run` |
 | Formal proofs | every proof passes | 7 of 7, six unbounded and one bounded at depth 24 | `make formal` |
@@ -145,13 +147,11 @@ The targets below run outside CI. The tools behind each step are listed in
   failed block always fall in interleave 0.
 - The EDC check misses about 4% of the detector's error events at BER 1e-3,
   for example four errors spaced three bits apart.
-- Line coverage of `tcr_regs` is 69.3% and of `tcr_moddec` 78.8%, because
-  Verilator 5.052 counts no hit on a function's case item whose statement is
-  a `return` (the address table of the register file, the 17 items of
-  `decode_word`). We keep them in the figures as missed. Coverage also
-  misses the saturation of the equalizer's gain and DC accumulators, the
-  integrator's upper clamp, a zone error reaching sync in ACQUIRE and a read
-  ending in DATA (`doc/verification.rst`).
+- Coverage misses the saturation of the equalizer's gain and DC
+  accumulators, the integrator's upper clamp, a zone error reaching sync in
+  ACQUIRE, a read ending in DATA, and branches of `tcr_itr_loop` whose
+  statement is a `return`, on which Verilator 5.052 counts no hit
+  (`doc/verification.rst`).
 - Mutant M19 is waived as equivalent (an extra loop iteration that writes past
   an array's end). Yosys equivalence checking left 79 of 3,052 points
   unproven and eqy did not finish in 20 minutes.
@@ -181,13 +181,6 @@ The targets below run outside CI. The tools behind each step are listed in
   are no fast-corner figures. Hold at BC has 20.1 ps of margin.
 - The equivalence check pairs registers freely, not one to one, and checks
   the routed netlist of the last `make pnr`.
-- A read-only review of `tcr_itr`, `tcr_eq`, `tcr_sync` and `tcr_moddec`
-  found no functional fault but missing assertions on the equalizer's result
-  queue, the tracking queue and the alignment mask, duplicated registers, and
-  widths defined in several files. They are not fixed yet. The specification
-  does not say which snapshot gives `track_delay` to a back-to-back sector
-  (the design keeps the read start's) or what `SYNC_ACQ_LIMIT` 0 means (the
-  design takes one bit).
 - Not built: the iterative soft decoder for the retry path, the servo
   demodulator and the two-reader combiner, which the requirements name as the
   next blocks.
