@@ -33,6 +33,14 @@ module tcr_sync
     return ~from_lane(count);
   endfunction
 
+  // terms of a step that depend only on its start lane
+  typedef struct packed {
+    pos_t                             start;
+    lanes_t                           open;
+    logic [LANES-1:0][LANE_COUNT_W:0] span;   // lanes from the start up to lane i
+    logic [REMAINING_W-1:0]           room;   // bits from the start to the end of the word
+  } start_t;
+
   function automatic pos_t first_lane(input lanes_t lanes);
     pos_t lane;
     lane = pos_t'(LANES);
@@ -118,6 +126,7 @@ module tcr_sync
   logic                           field_full_q;  // field_remaining_q >= LANES
   logic                           field_ends_q;  // field_remaining_q <= LANES
   logic                           field_near_end_q;  // field_remaining_q <= ERROR_WINDOW_BITS
+  start_t                         field_end_q;  // start_terms(field_remaining_q)
 
   sync_state_e                    state_d;
   logic        [       RUN_W-1:0] run_d;
@@ -131,6 +140,7 @@ module tcr_sync
   logic                           field_full_d;
   logic                           field_ends_d;
   logic                           field_near_end_d;
+  start_t                         field_end_d;
 
   // word results
   lanes_t                         mask;
@@ -170,35 +180,57 @@ module tcr_sync
     logic [REMAINING_W-1:0] remaining;
   } search_t;
 
-  function automatic acquire_t acquire_step(
-      input pos_t start, input logic [RUN_W-1:0] run_in, input logic [REMAINING_W-1:0] remaining_in,
-      input lanes_t rule, input logic ready, input logic [RUN_W-1:0] qual_len);
-    lanes_t                    open;
+  function automatic start_t start_terms(input pos_t start);
+    start_t terms;
+    terms.start = start;
+    terms.open  = from_lane(start);
+    for (int i = 0; i < LANES; i++) begin
+      terms.span[i] = (LANE_COUNT_W + 1)'(i + 1) - (LANE_COUNT_W + 1)'(start);
+    end
+    terms.room = REMAINING_W'(LANES) - REMAINING_W'(start);
+    return terms;
+  endfunction
+
+  function automatic acquire_t acquire_step(input start_t from, input logic [RUN_W-1:0] run_in,
+                                            input logic [REMAINING_W-1:0] remaining_in,
+                                            input lanes_t rule, input logic ready,
+                                            input logic [RUN_W-1:0] qual_len);
     lanes_t                    ok;
     lanes_t                    qual_lanes;
-    logic     [LANE_COUNT_W:0] span;
     logic     [       RUN_W:0] run_lane;
     logic     [LANE_COUNT_W:0] trail;
     logic                      all_ok;
+    logic                      long_enough;
+    logic                      short_enough;
+    lanes_t                    needed;
     logic                      timeout_hit;
     pos_t                      timeout_lane;
     acquire_t                  result;
 
-    open       = from_lane(start);
-    ok         = rule & {LANES{ready}} & open;
+    ok         = rule & {LANES{ready}} & from.open;
     all_ok     = 1'b1;
     trail      = '0;
     run_lane   = '0;
     qual_lanes = '0;
     for (int i = 0; i < LANES; i++) begin
-      span = (LANE_COUNT_W + 1)'(i + 1) - (LANE_COUNT_W + 1)'(start);
-      all_ok = all_ok && (ok[i] || !open[i]);
+      all_ok = all_ok && (ok[i] || !from.open[i]);
       trail = ok[i] ? trail + 1'b1 : '0;
-      run_lane = all_ok ? (RUN_W + 1)'(run_in) + (RUN_W + 1)'(span) : (RUN_W + 1)'(trail);
-      qual_lanes[i] = open[i] && ready && (run_lane >= (RUN_W + 1)'(qual_len));
+      run_lane = all_ok ? (RUN_W + 1)'(run_in) + (RUN_W + 1)'(from.span[i]) : (RUN_W + 1)'(trail);
+
+      // Both run lengths are tested against qual_len without the trail count.
+      // The carried run is compared with what the span leaves of qual_len, to
+      // keep an adder off the path, and a trail in the word reaches qual_len
+      // when the last qual_len lanes up to lane i are good.
+      long_enough = (RUN_W + 1)'(from.span[i]) >= (RUN_W + 1)'(qual_len) ||
+          run_in >= qual_len - RUN_W'(from.span[i]);
+      for (int j = 0; j < LANES; j++) begin
+        needed[j] = j <= i && RUN_W'(i - j) < qual_len;
+      end
+      short_enough  = qual_len <= RUN_W'(i + 1) && (ok | ~needed) == '1;
+      qual_lanes[i] = from.open[i] && ready && (all_ok ? long_enough : short_enough);
     end
-    timeout_hit  = remaining_in <= REMAINING_W'(LANES) - REMAINING_W'(start);
-    timeout_lane = start + pos_t'(remaining_in) - 1'b1;
+    timeout_hit  = remaining_in <= from.room;
+    timeout_lane = from.start + pos_t'(remaining_in) - 1'b1;
     if (timeout_hit) begin
       qual_lanes = qual_lanes & below_lane(timeout_lane + 1'b1);
     end
@@ -213,7 +245,7 @@ module tcr_sync
       result.timeout = 1'b1;
     end else begin
       result.run = (run_lane > (RUN_W + 1)'({RUN_W{1'b1}})) ? '1 : run_lane[RUN_W-1:0];
-      result.remaining = remaining_in - (REMAINING_W'(LANES) - REMAINING_W'(start));
+      result.remaining = remaining_in - from.room;
     end
     return result;
   endfunction
@@ -254,6 +286,8 @@ module tcr_sync
     return result;
   endfunction
 
+  localparam start_t WORD_START = start_terms('0);
+
   logic     [REMAINING_W-1:0] acq_limit;
   acquire_t                   acq_word;  // from bit 0 of the word
   acquire_t                   acq_field_end;  // from the bit after the field
@@ -261,16 +295,14 @@ module tcr_sync
 
   assign acq_limit = (cfg.acq_limit == '0) ? REMAINING_W'(1) : cfg.acq_limit;
   assign acq_word = acquire_step(
-      '0,
+      WORD_START,
       p2_read_start ? '0 : run_q,
       p2_read_start ? acq_limit : acq_remaining_q,
       p2_rule,
       p2_ready,
       cfg.qual_len
   );
-  assign acq_field_end = acquire_step(
-      pos_t'(field_remaining_q), '0, acq_limit, p2_rule, p2_ready, cfg.qual_len
-  );
+  assign acq_field_end = acquire_step(field_end_q, '0, acq_limit, p2_rule, p2_ready, cfg.qual_len);
 
   // Entry 0 goes on with the window left, the others begin after a
   // qualification in this word.
@@ -336,7 +368,7 @@ module tcr_sync
 
       // data field
       if (state == SYNC_DATA) begin
-        mask            = field_full_q ? '1 : below_lane(pos_t'(field_remaining_q));
+        mask            = field_full_q ? '1 : ~field_end_q.open;
         field_first     = first_pending_q;
         first_pending_d = 1'b0;
         if ((mask & ~p2_gate) != '0) begin
@@ -433,6 +465,11 @@ module tcr_sync
     end
   end
 
+  // The field-end step starts at the lane after the field. Its start terms are
+  // registered from the next count because decoding them from field_remaining_q
+  // in the same cycle as the qualification and search does not fit.
+  assign field_end_d = start_terms(pos_t'(field_remaining_d));
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q            <= SYNC_IDLE;
@@ -447,6 +484,7 @@ module tcr_sync
       field_full_q       <= 1'b0;
       field_ends_q       <= 1'b1;
       field_near_end_q   <= 1'b1;
+      field_end_q        <= start_terms('0);
     end else begin
       state_q            <= state_d;
       run_q              <= run_d;
@@ -460,6 +498,7 @@ module tcr_sync
       field_full_q       <= field_full_d;
       field_ends_q       <= field_ends_d;
       field_near_end_q   <= field_near_end_d;
+      field_end_q        <= field_end_d;
     end
   end
 
