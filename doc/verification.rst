@@ -239,7 +239,7 @@ only and has no coverage point.
 
 The figures below are from ``make coverage`` on the release 1.0 RTL, with
 the 92 regression lines that are not marked ``known`` and 9 unit testbench
-runs, every one passing. The coverage step took 305 s with four jobs while a
+runs, every one passing. The coverage step took 522 s with two jobs while a
 layout ran beside it.
 
 .. list-table::
@@ -258,7 +258,7 @@ layout ran beside it.
      - 107 of 107 (100%)
      - 101 of 102 (99.0%)
    * - tcr_sync
-     - 45 of 45 (100%)
+     - 48 of 48 (100%)
      - 69 of 72 (95.8%)
    * - tcr_moddec
      - 81 of 81 (100%)
@@ -270,7 +270,7 @@ layout ran beside it.
      - 74 of 75 (98.7%)
      - 81 of 82 (98.8%)
    * - Total
-     - 755 of 761 (99.2%)
+     - 758 of 764 (99.2%)
      - 811 of 832 (97.5%)
 
 All 50 cover points are hit. The points still missed are:

@@ -94,20 +94,20 @@ The targets below run outside CI. The tools behind each step are listed in
 | SNR at BER 1e-3 of the design against the floating-point model, 1,057,800 data bits a point, twin equal in every decision | within 0.2 dB | 24.16 dB against 24.21 dB | `make ber-rtl` |
 | SNR at BER 1e-3 of the bit-exact model chain against the floating-point model | within 0.2 dB | 24.11 dB against 24.21 dB | `make ber` |
 | Eight back-to-back sectors with 64-bit gaps, errors and erasures | full rate | 8 of 8 delivered, each first beat at L, no overrun | `make test` (`full_rate_b2b`) |
-| Setup slack at 2,590 ps, netlist with an ideal clock, before layout repair | at least 0 | -139 ps in `u_itr` (loop integrator, 49 levels), every other unit +116 ps or more, missed | `make synth` |
-| Setup slack by the synthesis tool's layout estimate | at least 0 | +17 ps | `make synth` |
-| Cells, registers and area of the full design, macros as black boxes | none set | 277,342 cells, 37,544 registers, 43,959 µm² | `make synth` |
-| Setup slack after routing at 2,590 ps, WC / BC | at least 0 | +250.3 ps / +947.7 ps | `make pnr` |
-| Hold slack after routing, WC / BC | at least 0 | +38.8 ps / +20.1 ps | `make pnr` |
-| Setup and hold slack of the reset `rst_n` after routing, WC / BC | at least 0 | setup +313.4 / +996.3 ps, hold +343.9 / +173.5 ps | `make pnr` |
+| Setup slack at 2,590 ps, netlist with an ideal clock, before layout repair | at least 0 | -203.6 ps in `u_itr` (loop integrator, 53 levels), every other unit +126.9 ps or more, missed | `make synth` |
+| Setup slack by the synthesis tool's layout estimate | at least 0 | +1.8 ps | `make synth` |
+| Cells, registers and area of the full design, macros as black boxes | none set | 278,478 cells, 37,533 registers, 43,935 µm² | `make synth` |
+| Setup slack after routing at 2,590 ps, WC / BC | at least 0 | +196.7 ps / +1,049.8 ps | `make pnr` |
+| Hold slack after routing, WC / BC | at least 0 | +26.5 ps / +18.1 ps | `make pnr` |
+| Setup and hold slack of the reset `rst_n` after routing, WC / BC | at least 0 | setup +428.6 / +1,049.8 ps, hold +252.1 / +137.5 ps | `make pnr` |
 | Router DRC violations and unrouted nets | 0 | 0 and 0 | `make pnr` |
-| Area, core utilization and cells without fill, whole block | none set | 46,418 µm², 53%, 303,619 cells | `make pnr` |
-| Layout run time, whole block, 5 threads | none set | 8.2 min of layout steps after synthesis | `make pnr` |
-| Routed netlist against the RTL, SRAM macros compared at their pins | equivalent | equivalent (exit 0), 5 min | `make lec` |
+| Area, core utilization and cells without fill, whole block | none set | 46,156 µm², 52%, 298,340 cells | `make pnr` |
+| Layout run time, whole block, 6 threads | none set | 7.4 min of layout steps after synthesis | `make pnr` |
+| Routed netlist against the RTL, SRAM macros compared at their pins | equivalent | equivalent (exit 0), 4 min | `make lec` |
 | `single_sector` on the synthesized netlist, started from X | passes | passes | `make gate-level` |
 | Control outputs known once reset ends, netlist started from X | all known | all known | `make gate-level` |
 | One-line RTL mutants | 30, at most two waived | 28 killed, M18 proved equivalent, M19 waived | `make mutants`, `make formal` |
-| Line coverage of the RTL, exclusions applied | at least 90% | 99.2% (755 of 761) | `make coverage` |
+| Line coverage of the RTL, exclusions applied | at least 90% | 99.2% (758 of 764) | `make coverage` |
 | Branch coverage of the RTL, exclusions applied | at least 90% | 97.5% (811 of 832) | `make coverage` |
 | Cover points of the test plan | every point hit | 50 of 50 | `make coverage` |
 | Run time of `.ci/run` from a clean clone, 8 cores | at most 30 min | 11 min 15 s | `.ci/run` |
@@ -115,12 +115,14 @@ The targets below run outside CI. The tools behind each step are listed in
 
 ## Known issues
 
-- Netlist timing before layout misses 2,590 ps in `u_itr` by 139 ps, on the
-  timing loop's integrator and its clamp, which must update in one clock.
-  Two rounds of pipelining closed every other unit (the worst is now +116 ps)
-  and the routed block meets the clock at both corners, but synthesis builds
-  the integrator's 36-bit clamp sums as ripple carries and merged the split
-  versions back. No synthesis margin is set.
+- Netlist timing before layout misses 2,590 ps in `u_itr` by 203.6 ps, on
+  the timing loop's integrator and its clamp, which must update in one clock.
+  Two rounds of pipelining closed every other unit (the worst is now
+  +126.9 ps) and the routed block meets the clock at both corners, but
+  synthesis builds the integrator's 36-bit clamp sums as ripple carries and
+  merged the split versions back. The same path measured -139.3 ps to
+  -251.4 ps in runs whose only changes lay in other units. No synthesis
+  margin is set.
 - `fail_noise_burst` seed 3 fails (listed as known, seeds 4, 5 and 8 fail
   too). A long noise burst drives the timing loop's integrator to about
   -3,000 ppm, the sector is flagged, and the next sector under the same gate
@@ -178,7 +180,7 @@ The targets below run outside CI. The tools behind each step are listed in
   guarantee.
 - The gate-level run uses cell models without their timing. The fake SRAM
   macros have one Liberty view, which both corners use, so their arcs at BC
-  are no fast-corner figures. Hold at BC has 20.1 ps of margin.
+  are no fast-corner figures. Hold at BC has 18.1 ps of margin.
 - The equivalence check pairs registers freely, not one to one, and checks
   the routed netlist of the last `make pnr`.
 - Not built: the iterative soft decoder for the retry path, the servo
