@@ -237,10 +237,10 @@ syndrome roots, the mark's NRZ levels). No logic that runs in a cycle is
 excluded. The interpolator table (rtl/tcr_interp_pkg.sv) holds constants
 only and has no coverage point.
 
-The figures below are from ``make coverage`` on the release 1.0 RTL, with
-the 92 regression lines that are not marked ``known`` and 9 unit testbench
-runs, every one passing. The coverage step took 522 s with two jobs while a
-layout ran beside it.
+The figures below are from ``make coverage`` in a run of ``.ci/run`` from a
+clean clone of the release 1.0 RTL, with the 92 regression lines that are not
+marked ``known`` and 9 unit testbench runs, every one passing. The coverage
+step took 208 s with eight jobs.
 
 .. list-table::
    :header-rows: 1

@@ -110,7 +110,7 @@ The targets below run outside CI. The tools behind each step are listed in
 | Line coverage of the RTL, exclusions applied | at least 90% | 99.2% (758 of 764) | `make coverage` |
 | Branch coverage of the RTL, exclusions applied | at least 90% | 97.5% (811 of 832) | `make coverage` |
 | Cover points of the test plan | every point hit | 50 of 50 | `make coverage` |
-| Run time of `.ci/run` from a clean clone, 8 cores | at most 30 min | 11 min 15 s | `.ci/run` |
+| Run time of `.ci/run` from a clean clone, 8 cores | at most 30 min | 10 min 57 s | `.ci/run` |
 | Formal proofs | every proof passes | 7 of 7, six unbounded and one bounded at depth 24 | `make formal` |
 
 ## Known issues
@@ -169,6 +169,8 @@ The targets below run outside CI. The tools behind each step are listed in
 - `sync_replay` and `sync_preambles` read at typed SNRs (24.06 and 24.21 dB),
   because the testbench cannot measure the SNR of BER 1e-3 itself.
   `ber_point` reports missed marks but does not fail on them.
+- `qual_len_zero` tests a qualification length of 0 at a read start only.
+  A back-to-back sector's acquisition with that length is not tested.
 - `make ber` runs the twin's detector with fixed timing and equalizer taps,
   while `make ber-rtl` runs the design with its loops closed, so the two
   design figures measure different chains.
