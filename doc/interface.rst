@@ -8,8 +8,8 @@ port. This note gives what is seen at the ports and registers, and every rule
 a testbench needs to predict them. Numbers that appear as names (``L``,
 ``SNAP_LAT``) are constants of ``tcr_pkg`` and take the values given here.
 
-This is version 1.0 of the specification, and the RTL of release 1.0
-implements it. The ``ID`` register does not carry the version.
+This is version 1.1 of the specification. It adds the soft symbol tap to
+version 1.0 and changes nothing else. The ``ID`` register does not carry the version.
 
 Clock and reset
 ---------------
@@ -132,6 +132,38 @@ Ports
      - out
      - 1
      - One-cycle pulse, the selected zone is not valid
+   * - ``tap_valid``
+     - out
+     - 1
+     - Soft symbol tap, a symbol is presented
+   * - ``tap_value``
+     - out
+     - 10
+     - Tap symbol value as received
+   * - ``tap_score``
+     - out
+     - 4
+     - Tap symbol score
+   * - ``tap_cand``
+     - out
+     - 1
+     - Tap symbol is an erasure candidate
+   * - ``tap_first``, ``tap_last``
+     - out
+     - 1 each
+     - With symbol 0 and with symbol 3,439 of a sector
+   * - ``tap_abort``
+     - out
+     - 1
+     - One-cycle pulse, the sector on the tap ended early
+   * - ``tap_seq``
+     - out
+     - 16
+     - Sequence number of the sector on the tap
+   * - ``tap_cap``
+     - out
+     - 6
+     - Erasure cap of the sector on the tap
    * - ``paddr``
      - in
      - 14
@@ -990,6 +1022,29 @@ beats go out at one per cycle while ``m_axis_tready`` is high. AXI4-Stream rules
 hold: once ``m_axis_tvalid`` is high, it and ``m_axis_tdata``, ``m_axis_tlast``
 and ``sts_*`` stay unchanged until the beat is accepted.
 
+Soft symbol tap
+~~~~~~~~~~~~~~~
+
+The tap is a registered copy of the symbol stream that the modulation decoder
+hands the RS decoder, for a retry decoder that listens during a second read.
+A symbol that reaches the RS decoder in cycle n is presented on the tap in
+cycle n + 1 with ``tap_valid`` high, its value, score and candidate flag (the
+score and the candidate rule of section Modulation decoder). Symbols come in
+disk order, at most one per cycle, ``tap_first`` with symbol 0 and
+``tap_last`` with symbol 3,439. ``tap_seq`` is the sector's ``sts_seq`` and
+``tap_cap`` is ``ERASE_CFG.cap`` as taken at its mark, above 40 shown as 40.
+Both are held with every symbol of the sector. An abort of the sector in the
+modulation decoder (a read gate fall in the data field) gives one
+``tap_abort`` pulse one cycle later, in a cycle without a symbol.
+
+The tap has no ready. It carries every sector whose mark is found, also one
+that the RS decoder drops with an overrun. It is driven only while
+``TAP_CTRL.enable`` is set: every tap output in cycle n + 1 is 0 unless the
+bit is set in cycle n. A write to the bit completes in its access cycle, so it
+acts from the second cycle after that. Turning the tap on or off in mid-sector
+gives a listener a partial sector, which the retry decoder drops as a protocol
+error or ignores until the next first symbol.
+
 Registers
 ---------
 
@@ -1062,6 +1117,11 @@ a read-only register with no other action is ignored without error.
      - RW
      - 0x0
      - [0] freeze timing, [1] freeze gain, [2] freeze DC, [3] freeze LMS
+   * - 0x034
+     - ``TAP_CTRL``
+     - RW
+     - 0x0
+     - [0] ``enable``, drive the soft symbol tap
    * - 0x040
      - ``SYNC_POS``
      - RO
