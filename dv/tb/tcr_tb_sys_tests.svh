@@ -1,0 +1,752 @@
+    // RETRY DECODER CONFIGURATION
+    typedef struct {
+      bit enable;
+      int margin;
+      int window;
+      int count;
+      longint table_k;  // entry i in bits [6i+5:6i]
+      int table_suspect;
+    } sys_config_t;
+
+    sys_config_t sys_config;
+
+    // TAP AND CAPTURE STATE
+    typedef struct {
+      int seq;
+      int cap;
+      int sector;  // track sector, -1 if not registered
+      longint first_cycle;
+      longint last_cycle;
+      sys_config_t settings;
+      int symbols[SYS_SYMBOLS];  // {cand, score, value} as the model takes them
+    } tap_sector_t;
+
+    typedef struct {
+      int seq;
+      int sector;
+      longint last_cycle;
+      bit fail;
+      int corrected;
+      int k_total;
+      int iterations;
+      int trials;
+      bit recovered;
+      bit written;  // the model's bytes equal the written data
+      logic [7:0] data[SECTOR_BYTES];
+    } retry_expect_t;
+
+    typedef struct {
+      int seq;
+      int sector;
+      bit fail;
+      bit model_fail;
+      bit written;
+      longint first_cycle;
+      longint tlast_cycle;
+    } retry_delivered_t;
+
+    bit tap_enable_reg;  // TAP_CTRL.enable as written, cleared by a channel reset
+    bit tap_enabled_before;  // the register in the previous cycle
+    bit channel_reset_before;
+    bit tap_quiet_reported;
+    bit capture_busy;
+    int capture_count;
+    tap_sector_t capture;
+    tap_sector_t tap_sectors[$];  // completed on the tap, in order
+    int protocol_expected;
+    int protocol_seen;
+    longint fragments_dropped;
+
+    retry_expect_t retry_expected[$];
+    retry_delivered_t retry_delivered[$];
+    sector_data_t retry_data[$];
+    bit retry_in_packet;
+    int retry_beat;
+    int retry_mismatches;
+    bit retry_status_bad;
+    retry_expect_t retry_head;
+    longint retry_first_cycle;
+    longint retry_last_tlast = -NEVER;
+    sector_data_t retry_packet;
+    bit retry_hold;
+    logic [63:0] held_tdata;
+    logic [46:0] held_status;
+    longint protocol_last_cycle = -1;
+    longint retry_trials_sum;
+    longint retry_failed_sum;
+    longint retry_recovered_sum;
+
+    // CHANNEL TAP CONTROL
+    task automatic tap_enable(bit on);
+      reg_write(SYS_REG_TAP_CTRL, 32'(on));
+      tap_enable_reg = on;
+    endtask
+
+    // RETRY DECODER APB
+    task automatic retry_access(input bit write, input logic [7:0] address, input logic [31:0] data,
+                                output logic [31:0] read_data, output bit error);
+      longint started = cycle;
+      retry_psel <= 1'b1;
+      retry_penable <= 1'b0;
+      retry_pwrite <= write;
+      retry_paddr <= address;
+      retry_pwdata <= write ? data : 32'(bus_rng.next());
+      retry_pstrb <= write ? 4'hF : 4'h0;
+      retry_pprot <= 3'(bus_rng.next());
+      @(posedge clk);
+      retry_penable <= 1'b1;
+      do begin
+        @(cycle_done);
+        if (cycle - started > longint'(APB_WAIT_LIMIT))
+          $fatal(1, "watchdog: retry APB access of 0x%02x not complete (step '%s')", address, step);
+      end while (retry_pready !== 1'b1);
+      if (cycle != started + 2)
+        fail($sformatf("retry APB access of 0x%02x took %0d access cycles", address, cycle - started - 1));
+      read_data = retry_prdata;
+      error = retry_pslverr === 1'b1;
+      @(posedge clk);
+      retry_psel <= 1'b0;
+      retry_penable <= 1'b0;
+    endtask
+
+    task automatic retry_write(logic [7:0] address, logic [31:0] data);
+      logic [31:0] ignored;
+      bit error;
+      retry_access(1'b1, address, data, ignored, error);
+      if (error) fail($sformatf("retry write of 0x%08x to 0x%02x: pslverr", data, address));
+    endtask
+
+    task automatic retry_check(logic [7:0] address, logic [31:0] expected, string what);
+      logic [31:0] data;
+      bit error;
+      retry_access(1'b0, address, 32'h0, data, error);
+      if (error || data !== expected)
+        fail($sformatf("retry %s (0x%02x) reads 0x%08x%s, expected 0x%08x", what, address, data,
+                       error ? " with pslverr" : "", expected));
+    endtask
+
+    // Writes the whole configuration; the copy is taken at each first symbol.
+    task automatic retry_configure(int margin, int window, int count, int table_k[8], int table_suspect);
+      retry_write(tcr_retry_pkg::RA_RETRY_CFG, 32'(margin) | (32'(window) << 8));
+      retry_write(tcr_retry_pkg::RA_TRIAL_COUNT, 32'(count));
+      for (int i = 0; i < 8; i++)
+        retry_write(tcr_retry_pkg::RA_TRIAL + 8'(4 * i), 32'(table_k[i]) | (32'(table_suspect >> i & 1) << 8));
+      sys_config.margin = margin;
+      sys_config.window = window;
+      sys_config.count = count;
+      sys_config.table_k = 0;
+      for (int i = 0; i < 8; i++) sys_config.table_k |= longint'(table_k[i]) << (6 * i);
+      sys_config.table_suspect = table_suspect;
+    endtask
+
+    // CAPTURE RULES
+    // The expected capture follows the symbols seen on the tap, so that a
+    // fault of the tap and a fault of the capture are told apart.
+    function automatic bit capture_symbol(longint at);
+      bit protocol = 1'b0;
+      int packed_symbol = int'({tap_cand, tap_score, tap_value});
+      if (capture_busy && tap_first === 1'b1) begin
+        protocol = 1'b1;
+        capture_busy = 1'b0;
+        fragments_dropped++;
+      end
+      if (!capture_busy) begin
+        if (tap_first !== 1'b1 || !sys_config.enable) return protocol;
+        capture_busy = 1'b1;
+        capture_count = 0;
+        capture.seq = int'(tap_seq);
+        capture.cap = int'(tap_cap);
+        capture.first_cycle = at;
+        capture.settings = sys_config;
+        capture.sector = expect_by_seq.exists(int'(tap_seq)) ? expect_by_seq[int'(tap_seq)].sector : -1;
+      end
+      capture.symbols[capture_count] = packed_symbol;
+      if (capture_count == SYS_SYMBOLS - 1 && tap_last === 1'b1) begin
+        capture.last_cycle = at;
+        capture_busy = 1'b0;
+        tap_sectors.push_back(capture);
+        predict_retry(capture);
+      end else if (capture_count == SYS_SYMBOLS - 1 || tap_last === 1'b1) begin
+        protocol = 1'b1;
+        capture_busy = 1'b0;
+        fragments_dropped++;
+      end else capture_count++;
+      return protocol;
+    endfunction
+
+    function automatic void predict_retry(tap_sector_t sector);
+      retry_expect_t entry;
+      int handle = tcr_rm_sector_clean(1);
+      int cap = sector.cap > SYS_CAP_MAX ? SYS_CAP_MAX : sector.cap;
+      if (handle < 0) $fatal(1, "retry model has no free sector handle");
+      for (int p = 0; p < SYS_SYMBOLS; p++) tcr_rm_set_sym(handle, p, sector.symbols[p]);
+      tcr_rm_decode(handle, cap, sector.settings.margin, sector.settings.window, sector.settings.count,
+                    sector.settings.table_k, sector.settings.table_suspect);
+      entry.seq = sector.seq;
+      entry.sector = sector.sector;
+      entry.last_cycle = sector.last_cycle;
+      entry.fail = tcr_rm_fail(handle) != 0;
+      entry.corrected = tcr_rm_corrected(handle);
+      entry.k_total = tcr_rm_k_total(handle);
+      entry.iterations = tcr_rm_iterations(handle);
+      entry.trials = tcr_rm_trials(handle);
+      entry.recovered = tcr_rm_recovered(handle) != 0;
+      entry.written = sector.sector >= 0;
+      for (int i = 0; i < SECTOR_BYTES; i++) begin
+        entry.data[i] = 8'(tcr_rm_out_byte(handle, i));
+        if (entry.written && int'(entry.data[i]) != tcr_chan_user_byte(sector.sector, i)) entry.written = 1'b0;
+      end
+      tcr_rm_sector_free(handle);
+      $display("cycle %0d: tap seq %0d complete (cap %0d), model fail %0d, corrected %0d, k %0d, iterations %0d, trials %0d%s",
+               sector.last_cycle, sector.seq, cap, entry.fail, entry.corrected, entry.k_total, entry.iterations,
+               entry.trials, entry.written ? ", written data" : "");
+      retry_expected.push_back(entry);
+    endfunction
+
+    // RETRY OUTPUT
+    function automatic logic [46:0] retry_status();
+      return {retry_tlast, retry_sts_fail, retry_sts_corrected, retry_sts_k_total, retry_sts_iterations,
+              retry_sts_trials, retry_sts_seq, retry_sts_overrun_before};
+    endfunction
+
+    function automatic void retry_start_packet(longint at);
+      retry_in_packet = 1'b1;
+      retry_beat = 0;
+      retry_mismatches = 0;
+      retry_status_bad = 1'b0;
+      retry_first_cycle = at;
+      if (retry_expected.size() == 0) begin
+        fail($sformatf("retry decoder outputs seq %0d with no sector completed on the tap", retry_sts_seq));
+        retry_head.seq = -1;
+        return;
+      end
+      retry_head = retry_expected.pop_front();
+      if (at <= retry_head.last_cycle)
+        fail($sformatf("retry seq %0d: first beat in cycle %0d, its last symbol in %0d", retry_head.seq, at,
+                       retry_head.last_cycle));
+      if (!retry_head.fail && retry_head.trials == 4 && retry_last_tlast < retry_head.last_cycle &&
+          at - retry_head.last_cycle > SYS_QUICK_DECODE_MAX)
+        fail($sformatf("retry seq %0d: trial 0 decode, first beat %0d cycles after its last symbol, at most %0d",
+                       retry_head.seq, at - retry_head.last_cycle, SYS_QUICK_DECODE_MAX));
+    endfunction
+
+    function automatic void retry_accept_beat(longint at);
+      if (retry_head.seq >= 0 && !retry_status_bad &&
+          (retry_sts_seq !== 16'(retry_head.seq) || retry_sts_fail !== retry_head.fail ||
+           retry_sts_corrected !== 8'(retry_head.corrected) || retry_sts_k_total !== 8'(retry_head.k_total) ||
+           retry_sts_iterations !== 4'(retry_head.iterations) || retry_sts_trials !== 8'(retry_head.trials) ||
+           retry_sts_overrun_before !== 1'b0)) begin
+        retry_status_bad = 1'b1;
+        fail($sformatf("retry beat %0d status seq %0d fail %0d corrected %0d k %0d iterations %0d trials %0d overrun_before %0d, model %0d %0d %0d %0d %0d %0d 0",
+                       retry_beat, retry_sts_seq, retry_sts_fail, retry_sts_corrected, retry_sts_k_total,
+                       retry_sts_iterations, retry_sts_trials, retry_sts_overrun_before, retry_head.seq,
+                       retry_head.fail, retry_head.corrected, retry_head.k_total, retry_head.iterations,
+                       retry_head.trials));
+      end
+      retry_packet[64*retry_beat+:64] = retry_tdata;
+      if (retry_head.seq >= 0)
+        for (int i = 0; i < 8; i++) begin
+          int index = 8 * retry_beat + i;
+          if (retry_tdata[8*i+:8] !== retry_head.data[index]) begin
+            retry_mismatches++;
+            if (retry_mismatches <= 4)
+              fail($sformatf("retry seq %0d byte %0d is %02x, model %02x", retry_head.seq, index, retry_tdata[8*i+:8],
+                             retry_head.data[index]));
+          end
+        end
+      if (retry_tlast !== (retry_beat == SECTOR_BEATS - 1))
+        fail($sformatf("retry tlast %0d on beat %0d", retry_tlast, retry_beat));
+      if (retry_tlast === 1'b1 || retry_beat == SECTOR_BEATS - 1) retry_end_packet(at);
+      else retry_beat++;
+    endfunction
+
+    function automatic void retry_end_packet(longint at);
+      retry_delivered_t entry;
+      entry.seq = int'(retry_sts_seq);
+      entry.sector = retry_head.seq >= 0 ? retry_head.sector : -1;
+      entry.fail = retry_sts_fail;
+      entry.model_fail = retry_head.seq >= 0 ? retry_head.fail : 1'b1;
+      entry.written = retry_head.seq >= 0 && retry_head.written;
+      entry.first_cycle = retry_first_cycle;
+      entry.tlast_cycle = at;
+      retry_delivered.push_back(entry);
+      retry_data.push_back(retry_packet);
+      if (retry_mismatches > 4) fail($sformatf("retry seq %0d: %0d bytes differ from the model", entry.seq, retry_mismatches));
+      if (retry_head.seq >= 0) begin
+        retry_trials_sum += longint'(retry_head.trials);
+        retry_failed_sum += longint'(retry_head.fail);
+        retry_recovered_sum += longint'(retry_head.recovered);
+      end
+      $display("cycle %0d: retry seq %0d delivered, first beat %0d, fail %0d, trials %0d, %s", at, entry.seq,
+               entry.first_cycle, entry.fail, retry_sts_trials,
+               entry.written ? "model and written data" : "model data");
+      retry_last_tlast = at;
+      retry_in_packet = 1'b0;
+    endfunction
+
+    // CYCLE MONITOR
+    // Runs after the bench's own sampling of the cycle, with the cycle's
+    // values still on the ports.
+    function automatic void sys_sample(longint at);
+      bit retry_active = retry_rst_n === 1'b1;
+      bit channel_active = rst_n === 1'b1;
+      bit protocol = 1'b0;
+      logic [40:0] tap_all = {tap_valid, tap_value, tap_score, tap_cand, tap_first, tap_last, tap_abort, tap_seq, tap_cap};
+
+      // Tap enable rule
+      if (!tap_enabled_before && tap_all !== '0) begin
+        if (!tap_quiet_reported) fail($sformatf("tap outputs 0x%0x with TAP_CTRL.enable clear in the cycle before", tap_all));
+        tap_quiet_reported = 1'b1;
+      end
+      if (channel_reset_before) tap_enable_reg = 1'b0;
+      tap_enabled_before = tap_enable_reg;
+      channel_reset_before = !channel_active;
+      if (tap_valid === 1'b1 && tap_abort === 1'b1) fail("tap_abort with a symbol");
+      if (tap_valid === 1'b1 && tap_cap > 6'(SYS_CAP_MAX)) fail($sformatf("tap_cap %0d", tap_cap));
+
+      if (!retry_active) begin
+        capture_busy = 1'b0;
+        retry_in_packet = 1'b0;
+        retry_hold = 1'b0;
+        if (retry_tvalid !== 1'b0 || retry_pready !== 1'b0 || retry_evt_protocol !== 1'b0 || retry_evt_overrun !== 1'b0)
+          fail("retry tvalid, pready or an event not low in reset");
+        return;
+      end
+
+      // Capture
+      if (tap_abort === 1'b1 && capture_busy) begin
+        capture_busy = 1'b0;
+        fragments_dropped++;
+      end
+      if (tap_valid === 1'b1) protocol = capture_symbol(at);
+      if (protocol) begin
+        protocol_expected++;
+        protocol_last_cycle = at;
+      end
+      if (retry_evt_protocol === 1'b1) protocol_seen++;
+      if (retry_evt_protocol !== protocol)
+        fail($sformatf("retry evt_protocol %0d, the capture rules give %0d", retry_evt_protocol, protocol));
+      if (retry_evt_overrun !== 1'b0) fail("retry evt_overrun");
+
+      // Output hold rule
+      if (retry_hold && (retry_tvalid !== 1'b1 || retry_tdata !== held_tdata || retry_status() !== held_status))
+        fail("retry output changed while tvalid was high and tready low");
+      retry_hold = retry_tvalid === 1'b1 && retry_tready !== 1'b1;
+      held_tdata = retry_tdata;
+      held_status = retry_status();
+
+      if (!retry_in_packet && retry_tvalid === 1'b1) retry_start_packet(at);
+      if (retry_in_packet && retry_tvalid === 1'b1 && retry_tready === 1'b1) retry_accept_beat(at);
+    endfunction
+
+    task automatic sys_monitor();
+      forever begin
+        @(cycle_done);
+        sys_sample(cycle - 1);
+      end
+    endtask
+
+    // BENCH START AND END
+    task automatic sys_start(longint budget);
+      if (!$test$plusargs("MAX_CYCLES")) max_cycles = budget;
+      sys_config.enable = 1'b1;
+      fork
+        sys_monitor();
+      join_none
+      bring_up();
+      retry_configure(SYS_MARGIN, SYS_WINDOW, SYS_COUNT, SYS_TABLE_K, SYS_TABLE_SUSPECT);
+      mark_start();
+    endtask
+
+    // Waits until every sector completed on the tap has left the retry decoder.
+    task automatic retry_drain();
+      longint give_up = cycle + SYS_DECODE_MAX + 2 * SECTOR_BEATS;
+      while (retry_expected.size() != 0 || retry_in_packet) begin
+        if (cycle > give_up) begin
+          fail($sformatf("%0d sectors completed on the tap never left the retry decoder",
+                         retry_expected.size() + int'(retry_in_packet)));
+          return;
+        end
+        @(posedge clk);
+      end
+      tick(16);
+    endtask
+
+    task automatic sys_final_checks();
+      step = "retry decoder final checks";
+      retry_drain();
+      if (capture_busy) $display("tap sector seq %0d left open in capture after %0d symbols", capture.seq, capture_count);
+      retry_check(tcr_retry_pkg::RA_CNT_CAPTURED, 32'(tap_sectors.size()), "CNT_CAPTURED");
+      retry_check(tcr_retry_pkg::RA_CNT_DELIVERED, 32'(retry_delivered.size()), "CNT_DELIVERED");
+      retry_check(tcr_retry_pkg::RA_CNT_FAILED, 32'(retry_failed_sum), "CNT_FAILED");
+      retry_check(tcr_retry_pkg::RA_CNT_RECOVERED, 32'(retry_recovered_sum), "CNT_RECOVERED");
+      retry_check(tcr_retry_pkg::RA_CNT_DROPPED, 32'h0, "CNT_DROPPED");
+      retry_check(tcr_retry_pkg::RA_CNT_TRIALS, 32'(retry_trials_sum), "CNT_TRIALS");
+      retry_check(tcr_retry_pkg::RA_EVT_STICKY, protocol_expected != 0 ? 32'h2 : 32'h0, "EVT_STICKY");
+      retry_check(tcr_retry_pkg::RA_STATUS, 32'h0, "STATUS");
+      $display("retry decoder: %0d sectors on the tap, %0d delivered, %0d protocol errors, %0d fragments dropped",
+               tap_sectors.size(), retry_delivered.size(), protocol_seen, fragments_dropped);
+    endtask
+
+    // SECTOR CHECKS
+    function automatic int retry_index(int seq);
+      foreach (retry_delivered[i]) if (retry_delivered[i].seq == seq) return i;
+      return -1;
+    endfunction
+
+    function automatic int channel_index(int seq);
+      for (int i = delivered.size() - 1; i >= 0; i--) if (delivered[i].seq == seq) return i;
+      return -1;
+    endfunction
+
+    // The retry decoder must deliver the sector with sts_fail low and the
+    // written bytes.
+    function automatic void expect_recovered(int seq, string what);
+      int index = retry_index(seq);
+      if (index < 0) begin
+        fail($sformatf("%s: seq %0d not delivered by the retry decoder", what, seq));
+        return;
+      end
+      if (retry_delivered[index].fail || retry_delivered[index].model_fail)
+        fail($sformatf("%s: seq %0d sts_fail %0d, model fail %0d, expected recovery", what, seq,
+                       retry_delivered[index].fail, retry_delivered[index].model_fail));
+      for (int i = 0; i < SECTOR_BYTES && retry_delivered[index].sector >= 0; i++)
+        if (int'(retry_data[index][8*i+:8]) != tcr_chan_user_byte(retry_delivered[index].sector, i)) begin
+          fail($sformatf("%s: seq %0d byte %0d is %02x, written %02x", what, seq, i, retry_data[index][8*i+:8],
+                         tcr_chan_user_byte(retry_delivered[index].sector, i)));
+          break;
+        end
+      if (retry_delivered[index].sector < 0) fail($sformatf("%s: seq %0d has no written sector", what, seq));
+    endfunction
+
+    // The retry decoder's bytes, fail flag and corrected count must equal the
+    // channel's for the same sector.
+    function automatic void expect_same_as_channel(int seq, string what);
+      int mine = retry_index(seq);
+      int theirs = channel_index(seq);
+      if (mine < 0 || theirs < 0) begin
+        fail($sformatf("%s: seq %0d delivered by the retry decoder %0d, by the channel %0d", what, seq, mine >= 0,
+                       theirs >= 0));
+        return;
+      end
+      if (retry_data[mine] != delivered_data[theirs]) begin
+        for (int i = 0; i < SECTOR_BYTES; i++)
+          if (retry_data[mine][8*i+:8] != delivered_data[theirs][8*i+:8]) begin
+            fail($sformatf("%s: seq %0d byte %0d is %02x, channel %02x", what, seq, i, retry_data[mine][8*i+:8],
+                           delivered_data[theirs][8*i+:8]));
+            break;
+          end
+      end
+      if (retry_delivered[mine].fail != delivered[theirs].fail)
+        fail($sformatf("%s: seq %0d retry sts_fail %0d, channel %0d", what, seq, retry_delivered[mine].fail,
+                       delivered[theirs].fail));
+    endfunction
+
+    // Rank list of one interleave from the symbols seen on the tap: keys
+    // {~cand, score}, ties by index. Returns the first min(candidates, cap)
+    // indices in ascending order.
+    function automatic void rank_prefix(tap_sector_t sector, int interleave, ref int indices[$]);
+      int keys[$];
+      int order[$];
+      int candidates = 0;
+      int limit;
+      indices.delete();
+      for (int j = 0; j < RS_LENGTH; j++) begin
+        int packed_symbol = sector.symbols[INTERLEAVES*j+interleave];
+        bit cand = packed_symbol[14];
+        keys.push_back((int'(!cand) << 4 | (packed_symbol >> 10 & 15)) * 1024 + j);
+        candidates += int'(cand);
+      end
+      keys.sort();
+      limit = candidates < sector.cap ? candidates : sector.cap;
+      if (limit > SYS_CAP_MAX) limit = SYS_CAP_MAX;
+      for (int e = 0; e < limit; e++) indices.push_back(keys[e] % 1024);
+      indices.sort();
+    endfunction
+
+    function automatic int tap_sector_index(int seq);
+      for (int i = tap_sectors.size() - 1; i >= 0; i--) if (tap_sectors[i].seq == seq) return i;
+      return -1;
+    endfunction
+
+    // The first c_u rank entries of each interleave must be the channel's
+    // erasure list of the same sector, verdict v of the last read_outcomes.
+    function automatic void expect_lists_match(int seq, int v, string what);
+      int index = tap_sector_index(seq);
+      if (index < 0) begin
+        fail($sformatf("%s: seq %0d never completed on the tap", what, seq));
+        return;
+      end
+      for (int u = 0; u < INTERLEAVES; u++) begin
+        int ranked[$];
+        int listed[$];
+        bit same;
+        rank_prefix(tap_sectors[index], u, ranked);
+        for (int e = 0; e < verdicts[v].count[u]; e++) listed.push_back(verdicts[v].list[u][e]);
+        listed.sort();
+        same = ranked.size() == listed.size();
+        foreach (ranked[e]) if (same && ranked[e] != listed[e]) same = 1'b0;
+        if (!same)
+          fail($sformatf("%s: seq %0d interleave %0d, first %0d rank entries of the tap symbols: %s, channel list (%0d): %s",
+                         what, seq, u, ranked.size(), list_text(ranked), listed.size(), list_text(listed)));
+      end
+    endfunction
+
+    // STIMULUS
+    // A burst defect written over pairs of neighbouring symbols: interleave 1
+    // takes 24 errors, each next to an error of interleave 0 or 2, which
+    // take 12 each. The channel fails interleave 1. The retry decoder
+    // corrects 0 and 2 by trial 0, and their corrections make the 24 symbols
+    // suspects of interleave 1 in the second iteration.
+    task automatic write_pair_defect(int sector);
+      bit used[int];
+      int pairs = 0;
+      while (pairs < 24) begin
+        int j = rng.range(8, 800);
+        if (used.exists(j) || used.exists(j - 1) || used.exists(j + 1)) continue;
+        used[j] = 1'b1;
+        tcr_chan_corrupt_symbol(sector, INTERLEAVES * j + 1, rng.range(1, 1023));
+        tcr_chan_corrupt_symbol(sector, INTERLEAVES * j + (pairs < 12 ? 0 : 2), rng.range(1, 1023));
+        pairs++;
+      end
+    endtask
+
+    // TEST 1: A SECTOR THE CHANNEL FAILS, RECOVERED ON A RETRY READ
+    task automatic test_sys_retry_read();
+      int seq;
+      sys_start(60_000);
+      lay_sectors(1);
+      write_pair_defect(laid[0]);
+
+      step = "first read, tap off";
+      read_outcomes('{OUTCOME_FAIL});
+      tick(200);
+      if (tap_sectors.size() != 0) fail("tap carried a sector with TAP_CTRL.enable clear");
+
+      step = "retry read, tap on";
+      tap_enable(1'b1);
+      seq = seq_now();
+      read_outcomes('{OUTCOME_FAIL});
+      retry_drain();
+      expect_recovered(seq, step);
+      expect_lists_match(seq, 0, step);
+      tap_enable(1'b0);
+      sys_final_checks();
+    endtask
+
+    // TEST 2: SECTORS THE CHANNEL CORRECTS, BACK TO BACK
+    // Four sectors at full rate with up to 18 symbol errors per interleave,
+    // one with 20 in interleave 3, then four noisy sectors.
+    task automatic test_sys_corrected_b2b();
+      int seq;
+      sys_start(90_000);
+      tap_enable(1'b1);
+
+      step = "written errors";
+      lay_sectors(4);
+      foreach (laid[i])
+        for (int u = 0; u < INTERLEAVES; u++) corrupt_interleave(laid[i], u, i == 2 && u == 3 ? 20 : rng.range(0, 18));
+      seq = seq_now();
+      read_outcomes('{OUTCOME_PASS, OUTCOME_PASS, OUTCOME_PASS, OUTCOME_PASS});
+      retry_drain();
+      for (int i = 0; i < 4; i++) begin
+        expect_recovered(seq + i, step);
+        expect_same_as_channel(seq + i, step);
+        expect_lists_match(seq + i, i, step);
+      end
+
+      step = "noisy sectors";
+      tcr_chan_set_channel(25.5, 2.0, 1.0, 0.0);
+      lay_sectors(4);
+      seq = seq_now();
+      read_outcomes('{OUTCOME_EITHER, OUTCOME_EITHER, OUTCOME_EITHER, OUTCOME_EITHER});
+      tcr_chan_set_channel(100.0, 2.0, 1.0, 0.0);
+      retry_drain();
+      for (int i = 0; i < 4; i++) begin
+        expect_lists_match(seq + i, i, step);
+        if (!verdicts[i].fail) begin
+          expect_recovered(seq + i, step);
+          expect_same_as_channel(seq + i, step);
+        end else $display("noisy sector %0d failed in the channel, compared with the model only", i);
+      end
+      tap_enable(1'b0);
+      sys_final_checks();
+    endtask
+
+    // TEST 3: ERASURE CAP BELOW 40
+    // Every symbol is a candidate with thr_low 15, so each list holds the cap.
+    // Only trial 0 runs. In the first sector interleave 1 fails (12 errors
+    // beside 20 erasures) and interleave 2 is corrected at the limit. The
+    // second sector has 10 errors in interleave 3, which only a cap of 20
+    // corrects.
+    task automatic test_sys_cap_below_40();
+      int seq;
+      int counts[2][INTERLEAVES] = '{'{8, 12, 10, 0}, '{0, 3, 0, 10}};
+      sys_start(60_000);
+      retry_configure(SYS_MARGIN, SYS_WINDOW, 0, SYS_TABLE_K, SYS_TABLE_SUSPECT);
+      reg_write(REG_ERASE_CFG, 32'h14F6);
+      tap_enable(1'b1);
+
+      step = "ERASE_CFG.cap 20";
+      lay_sectors(2);
+      foreach (laid[i])
+        for (int u = 0; u < INTERLEAVES; u++) corrupt_interleave(laid[i], u, counts[i][u]);
+      seq = seq_now();
+      read_outcomes('{OUTCOME_EITHER, OUTCOME_EITHER});
+      retry_drain();
+      for (int i = 0; i < 2; i++) begin
+        int index = tap_sector_index(seq + i);
+        $display("sector %0d: channel fail %0d, failed interleaves %b, lists %0d %0d %0d %0d", i, verdicts[i].fail,
+                 verdicts[i].interleave_fail, verdicts[i].count[0], verdicts[i].count[1], verdicts[i].count[2],
+                 verdicts[i].count[3]);
+        for (int u = 0; u < INTERLEAVES; u++)
+          if (verdicts[i].count[u] != 20)
+            fail($sformatf("%s: channel lists %0d erasures in interleave %0d, not the cap", step, verdicts[i].count[u], u));
+        if (index >= 0 && tap_sectors[index].cap != 20)
+          fail($sformatf("%s: tap_cap %0d, ERASE_CFG.cap 20", step, tap_sectors[index].cap));
+        expect_lists_match(seq + i, i, step);
+        expect_same_as_channel(seq + i, step);
+      end
+      if (verdicts.size() == 2 && (verdicts[0].interleave_fail != 4'b0010 || verdicts[1].interleave_fail != 4'b0000))
+        fail($sformatf("%s: channel fails interleaves %b and %b, the stimulus is meant to give 0010 and 0000", step,
+                       verdicts[0].interleave_fail, verdicts[1].interleave_fail));
+
+      reg_write(REG_ERASE_CFG, ERASE_CFG_RESET);
+      tap_enable(1'b0);
+      sys_final_checks();
+    endtask
+
+    // TEST 4: TAP DISABLED IN MID-SECTOR, AND AN ABORT
+    // Each read holds a clean sector and a defect sector that only the retry
+    // decoder corrects.
+    // - tap off from symbol 1,000 of the first, on again between the sectors:
+    //   the second's first symbol meets the fragment, a protocol error
+    // - tap off at symbol 1,000 and on at 2,000 of the first: its last symbol
+    //   comes early in the count, a protocol error
+    // - gate falls in the first sector's data field: tap_abort drops the
+    //   fragment without an event, and the defect sector is read alone
+    task automatic wait_tap_symbols(int count);
+      longint give_up = cycle + 12_000;
+      while (!capture_busy || capture_count < count) begin
+        if (cycle > give_up) $fatal(1, "watchdog: tap sector never reached symbol %0d (step '%s')", count, step);
+        @(posedge clk);
+      end
+    endtask
+
+    task automatic toggle_read(int phase);
+      int seq;
+      int protocol_before = protocol_expected;
+      int seen_before = protocol_seen;
+      lay_sectors(2, 4000, 4000);
+      write_pair_defect(laid[1]);
+      seq = seq_now();
+      fork
+        read_outcomes('{OUTCOME_PASS, OUTCOME_FAIL});
+        begin
+          wait_tap_symbols(1000);
+          tap_enable(1'b0);
+          if (phase == 0) begin
+            wait_until_cycle(data_end_cycle(current_read, laid[0]) + 250);
+            tap_enable(1'b1);
+          end else begin
+            wait_until_cycle(cycle + 1000 * 5510 / SYS_SYMBOLS);
+            tap_enable(1'b1);
+          end
+        end
+      join
+      retry_drain();
+      expect_recovered(seq + 1, step);
+      if (retry_index(seq) >= 0) fail($sformatf("%s: the cut sector seq %0d was delivered", step, seq));
+      if (protocol_seen - seen_before != 1 || protocol_expected - protocol_before != 1)
+        fail($sformatf("%s: %0d protocol errors, capture rules give %0d, expected 1", step, protocol_seen - seen_before,
+                       protocol_expected - protocol_before));
+      else if (tap_sector_index(seq + 1) >= 0) begin
+        longint next_first = tap_sectors[tap_sector_index(seq + 1)].first_cycle;
+        if (phase == 0 ? protocol_last_cycle != next_first : protocol_last_cycle >= next_first)
+          fail($sformatf("%s: protocol error in cycle %0d, next first symbol in %0d", step, protocol_last_cycle,
+                         next_first));
+      end
+    endtask
+
+    task automatic test_sys_tap_toggle();
+      int seq;
+      int protocol_before;
+      sys_start(80_000);
+      tap_enable(1'b1);
+
+      step = "tap off in mid-sector, on for the next sector";
+      toggle_read(0);
+      step = "tap off and on within one sector";
+      toggle_read(1);
+
+      step = "abort in mid-sector";
+      protocol_before = protocol_seen;
+      lay_sectors(1);
+      begin_read(laid[0], 0, phase_q);
+      wait_tap_symbols(1500);
+      schedule_fall(cycle + 2);
+      wait_idle();
+      tick(10);
+      if (capture_busy) fail("the aborted sector is still open in capture");
+      lay_sectors(1);
+      write_pair_defect(laid[0]);
+      seq = seq_now();
+      read_outcomes('{OUTCOME_FAIL});
+      retry_drain();
+      expect_recovered(seq, step);
+      if (protocol_seen != protocol_before) fail($sformatf("%s: protocol error after an abort", step));
+
+      tap_enable(1'b0);
+      sys_final_checks();
+    endtask
+
+    // TEST 5: CHANNEL RESET IN MID-SECTOR
+    // The retry decoder keeps its reset high. The fragment stays open in
+    // capture until the next first symbol, which is a protocol error and
+    // starts the defect sector.
+    task automatic test_sys_channel_reset();
+      int seq;
+      longint at;
+      sys_start(60_000);
+      tap_enable(1'b1);
+
+      step = "channel reset in mid-sector";
+      lay_sectors(1);
+      begin_read(laid[0], 0, phase_q);
+      wait_tap_symbols(1700);
+      at = cycle + 2;
+      reset_from = at;
+      reset_until = at + RESET_CYCLES;
+      gate_fall_at = at;
+      wait_until_cycle(reset_until);
+      forget_zones();
+      bring_up();
+      if (!capture_busy) fail("capture closed the fragment before the next first symbol");
+      tap_enable(1'b1);
+
+      step = "retry read after the reset";
+      lay_sectors(1);
+      write_pair_defect(laid[0]);
+      seq = seq_now();
+      read_outcomes('{OUTCOME_FAIL});
+      retry_drain();
+      expect_recovered(seq, step);
+      if (protocol_seen != 1 || protocol_expected != 1)
+        fail($sformatf("%s: %0d protocol errors, capture rules give %0d, expected 1", step, protocol_seen,
+                       protocol_expected));
+
+      tap_enable(1'b0);
+      sys_final_checks();
+    endtask
+
+    task automatic run_sys_test(output bit found);
+      found = 1'b1;
+      case (test_name)
+        "sys_retry_read": test_sys_retry_read();
+        "sys_corrected_b2b": test_sys_corrected_b2b();
+        "sys_cap_below_40": test_sys_cap_below_40();
+        "sys_tap_toggle": test_sys_tap_toggle();
+        "sys_channel_reset": test_sys_channel_reset();
+        default: found = 1'b0;
+      endcase
+    endtask
