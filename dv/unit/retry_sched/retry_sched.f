@@ -10,4 +10,5 @@ rtl/tcr_rsdec_chien.sv
 rtl/tcr_retry_engine.sv
 rtl/tcr_retry_suspect.sv
 rtl/tcr_retry_sched.sv
+dv/checkers/tcr_retry_sched_chk.sv
 dv/unit/retry_sched/tcr_retry_sched_tb.sv
