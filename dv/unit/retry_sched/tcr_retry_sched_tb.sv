@@ -39,7 +39,7 @@ module tcr_retry_sched_tb;
       gf_exp[i+FIELD] = x;
       gf_log[x] = i;
       x = x << 1;
-      if (x & (1 << SYM_W)) x = x ^ POLY;
+      if ((x & (1 << SYM_W)) != 0) x = x ^ POLY;
     end
   endfunction
 
@@ -479,6 +479,56 @@ module tcr_retry_sched_tb;
     s.recovered = 1;
   endfunction
 
+  // Three interleaves accepted provisionally with 40 corrections each, the
+  // last one's roots in the last Chien groups, give the longest trial and a
+  // full suspect list from six streams. Interleave 0 stays open.
+  function automatic void sc_stress(ref scenario_t s);
+    int q[$];
+    clear(s, "stress");
+    s.window = 3;
+    inject(s, 0, 100, 30);
+    set_rank(s, 0, q, 300);
+    inject(s, 1, 820, 40);
+    inject(s, 2, 780, 40);
+    inject(s, 3, 800, 40);
+    for (int u = 1; u < INTERLEAVES; u++) begin
+      q = {};
+      for (int j = 0; j < RS_N; j++) if (s.errors[u][j] != 0) q.push_back(j);
+      set_rank(s, u, q, 0);
+      s.cand[u] = 40;
+    end
+    s.kept[0] = 0;
+    s.fail = 1;
+    s.crc_expected = 0;
+    s.corrected = 120;
+    s.k_total = 120;
+    s.iterations = 2;
+    s.trials = 13;
+  endfunction
+
+  // Interleave 1 leaves 39 suspects that head the rank list of interleave 0,
+  // so the compaction scans the whole rank list for its one entry.
+  function automatic void sc_compact(ref scenario_t s);
+    int q[$];
+    clear(s, "compact");
+    inject(s, 0, 100, 30);
+    void'(range_list(781, 39, q));
+    set_rank(s, 0, q, 300);
+    inject(s, 1, 781, 39);
+    set_rank(s, 1, q, 0);
+    s.cand[1] = 39;
+    q = {};
+    set_rank(s, 2, q, 0);
+    set_rank(s, 3, q, 0);
+    s.kept[0] = 0;
+    s.fail = 1;
+    s.crc_expected = 0;
+    s.corrected = 39;
+    s.k_total = 39;
+    s.iterations = 2;
+    s.trials = 13;
+  endfunction
+
   // MAIN
   initial begin
     gf_init();
@@ -515,6 +565,12 @@ module tcr_retry_sched_tb;
     sc_trial0(sc[1], 1);
     run(1);
     wait_decodes(7);
+
+    sc_stress(sc[0]);
+    sc_compact(sc[1]);
+    run(0);
+    run(1);
+    wait_decodes(9);
 
     repeat (10) @(negedge clk);
     $display("trial: longest %0d cycles, suspect order: longest %0d cycles", worst_trial,
