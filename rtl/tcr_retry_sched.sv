@@ -415,11 +415,15 @@ module tcr_retry_sched
   end
 
   // CORRECTION STREAM
-  logic [ INTERLEAVES-1:0] job_left;  // interleaves with entries still to send
+  // The output register takes the entry at the pointer whenever it is empty
+  // or its entry is being taken, so the store read does not reach the port.
+  logic [ INTERLEAVES-1:0] job_left;  // interleaves with entries still to load
   logic [INTERLEAVE_W-1:0] job_interleave;
   logic [       DEG_W-1:0] job_entry;
   logic                    job_empty;
   logic                    job_last_entry;
+  logic                    job_last;
+  logic                    job_load;
   logic [ INTERLEAVES-1:0] job_later;
   logic [ INTERLEAVES-1:0] job_filled;
   logic [ INTERLEAVES-1:0] job_rest;
@@ -442,18 +446,33 @@ module tcr_retry_sched
 
   assign job_rest = job_left & ~(INTERLEAVES'(1) << job_interleave);
   assign job_last_entry = job_entry + DEG_W'(1) == store_count[job_interleave];
-  assign wb.corr_end = job_empty || (job_last_entry && job_later == '0);
-  assign wb.corr_interleave = job_interleave;
-  assign wb.corr_index = job_empty ? '0 : store_index[job_interleave][job_entry];
-  assign wb.corr_value = job_empty ? '0 : store_value[job_interleave][job_entry];
+  assign job_last = job_empty || (job_last_entry && job_later == '0);
+  assign job_load = job_busy && (!wb.corr_valid || wb.corr_ready);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      job_busy <= 1'b0;
-    end else if (job_start) begin
-      job_busy <= 1'b1;
-    end else if (wb.corr_valid && wb.corr_ready && wb.corr_end) begin
-      job_busy <= 1'b0;
+      job_busy      <= 1'b0;
+      wb.corr_valid <= 1'b0;
+    end else begin
+      if (job_start) begin
+        job_busy <= 1'b1;
+      end else if (job_load && job_last) begin
+        job_busy <= 1'b0;
+      end
+      if (job_load) begin
+        wb.corr_valid <= 1'b1;
+      end else if (wb.corr_ready) begin
+        wb.corr_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_load) begin
+      wb.corr_interleave <= job_interleave;
+      wb.corr_index      <= job_empty ? '0 : store_index[job_interleave][job_entry];
+      wb.corr_value      <= job_empty ? '0 : store_value[job_interleave][job_entry];
+      wb.corr_end        <= job_last;
     end
   end
 
@@ -463,7 +482,7 @@ module tcr_retry_sched
       job_interleave <= lowest_of(job_filled);
       job_entry      <= '0;
       job_empty      <= job_filled == '0;
-    end else if (wb.corr_valid && wb.corr_ready) begin
+    end else if (job_load) begin
       if (job_last_entry) begin
         job_left       <= job_rest;
         job_interleave <= lowest_of(job_rest);
@@ -473,8 +492,6 @@ module tcr_retry_sched
       end
     end
   end
-
-  assign wb.corr_valid = job_busy;
 
   // STATUS
   logic [STS_COUNT_W-1:0] corrected;
