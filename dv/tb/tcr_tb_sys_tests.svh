@@ -534,6 +534,19 @@
       sys_final_checks();
     endtask
 
+    // Holds tready low once the given sector of the read has been presented
+    // for 100 cycles.
+    task automatic stall_retry_output(int sector, int cycles);
+      int wanted = retry_delivered.size() + sector;
+      longint give_up = cycle + 20_000 * (sector + 1);
+      while (retry_delivered.size() < wanted || !retry_in_packet) begin
+        if (cycle > give_up) $fatal(1, "watchdog: retry sector %0d of the read never presented (step '%s')", sector, step);
+        @(posedge clk);
+      end
+      retry_stall_from = cycle + 100;
+      retry_stall_until = cycle + 100 + longint'(cycles);
+    endtask
+
     // TEST 2: SECTORS THE CHANNEL CORRECTS, BACK TO BACK
     // Four sectors at full rate with up to 18 symbol errors per interleave,
     // one with 20 in interleave 3, then four noisy sectors.
@@ -547,7 +560,10 @@
       foreach (laid[i])
         for (int u = 0; u < INTERLEAVES; u++) corrupt_interleave(laid[i], u, i == 2 && u == 3 ? 20 : rng.range(0, 18));
       seq = seq_now();
-      read_outcomes('{OUTCOME_PASS, OUTCOME_PASS, OUTCOME_PASS, OUTCOME_PASS});
+      fork
+        read_outcomes('{OUTCOME_PASS, OUTCOME_PASS, OUTCOME_PASS, OUTCOME_PASS});
+        stall_retry_output(1, 400);
+      join
       retry_drain();
       for (int i = 0; i < 4; i++) begin
         expect_recovered(seq + i, step);
