@@ -472,7 +472,18 @@ module tcr_retry_sched
       wb.corr_interleave <= job_interleave;
       wb.corr_index      <= job_empty ? '0 : store_index[job_interleave][job_entry];
       wb.corr_value      <= job_empty ? '0 : store_value[job_interleave][job_entry];
-      wb.corr_end        <= job_last;
+    end
+  end
+
+  // corr_end is low whenever corr_valid is, so a receiver that looks at it
+  // alone does not see a job end twice.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb.corr_end <= 1'b0;
+    end else if (job_load) begin
+      wb.corr_end <= job_last;
+    end else if (wb.corr_ready) begin
+      wb.corr_end <= 1'b0;
     end
   end
 
