@@ -427,6 +427,8 @@ module tcr_retry_sched
   logic [ INTERLEAVES-1:0] job_later;
   logic [ INTERLEAVES-1:0] job_filled;
   logic [ INTERLEAVES-1:0] job_rest;
+  logic [    RS_POS_W-1:0] job_index;
+  logic [       SYM_W-1:0] job_value;
 
   function automatic logic [INTERLEAVE_W-1:0] lowest_of(input logic [INTERLEAVES-1:0] mask);
     lowest_of = '0;
@@ -441,6 +443,17 @@ module tcr_retry_sched
     for (int u = 0; u < INTERLEAVES; u++) begin
       job_filled[u] = job_mask[u] && store_count[u] != '0;
       job_later[u]  = job_left[u] && INTERLEAVE_W'(u) > job_interleave;
+    end
+  end
+
+  always_comb begin
+    job_index = '0;
+    job_value = '0;
+    for (int k = 0; k < CORR_MAX; k++) begin
+      if (job_entry == DEG_W'(k)) begin
+        job_index = store_index[job_interleave][k];
+        job_value = store_value[job_interleave][k];
+      end
     end
   end
 
@@ -470,8 +483,8 @@ module tcr_retry_sched
   always_ff @(posedge clk) begin
     if (job_load) begin
       wb.corr_interleave <= job_interleave;
-      wb.corr_index      <= job_empty ? '0 : store_index[job_interleave][job_entry];
-      wb.corr_value      <= job_empty ? '0 : store_value[job_interleave][job_entry];
+      wb.corr_index      <= job_empty ? '0 : job_index;
+      wb.corr_value      <= job_empty ? '0 : job_value;
     end
   end
 

@@ -79,7 +79,15 @@ module tcr_retry_suspect
   for (genvar s = 0; s < STREAMS; s++) begin : g_fetch
     logic [RS_POS_W-1:0] entry;
 
-    assign entry = store_index[source_reg[s]][next[s]];
+    // Pointers stop at the store length, so the select covers only the 40 entries.
+    always_comb begin
+      entry = '0;
+      for (int k = 0; k < CORR_MAX; k++) begin
+        if (next[s] == DEG_W'(k)) begin
+          entry = store_index[source_reg[s]][k];
+        end
+      end
+    end
     assign available[s] = next[s] < length[s];
     assign fetched[s] = {1'b0, entry} + {{RS_POS_W{down_reg[s]}}, down_reg[s] | up_reg[s]};
     assign refill[s] = pending[s] || taken[s];
