@@ -529,6 +529,131 @@ module tcr_retry_sched_tb;
     s.trials = 13;
   endfunction
 
+  // SUSPECT ORDER ALONE
+  // A second suspect unit is driven with random stores and compared with a
+  // direct search over all disk positions.
+  localparam int unsigned DEG_W = $clog2(RS_PARITY + 1);
+  localparam int unsigned SUSPECT_CASES = 300;
+
+  logic                                                sus_start;
+  logic [INTERLEAVE_W-1:0]                             sus_interleave;
+  logic [    WINDOW_W-1:0]                             sus_window;
+  logic [ INTERLEAVES-1:0]                             sus_source;
+  logic [ INTERLEAVES-1:0][   DEG_W-1:0]               sus_count;
+  logic [ INTERLEAVES-1:0][CORR_MAX-1:0][RS_POS_W-1:0] sus_store;
+  logic [    RANK_LEN-1:0][RS_POS_W-1:0]               sus_rank;
+  logic                                                sus_done;
+  logic [    RANK_LEN-1:0][RS_POS_W-1:0]               sus_order;
+
+  tcr_retry_suspect #(
+      .DEG_W(DEG_W)
+  ) u_suspect_alone (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (sus_start),
+      .interleave (sus_interleave),
+      .window     (sus_window),
+      .source     (sus_source),
+      .store_count(sus_count),
+      .store_index(sus_store),
+      .rank       (sus_rank),
+      .done       (sus_done),
+      .order      (sus_order)
+  );
+
+  task automatic test_suspect_alone();
+    int mismatches = 0;
+    for (int c = 0; c < SUSPECT_CASES; c++) begin
+      bit flag[RS_N];
+      bit in_list[RS_N];
+      int expected[$];
+      int u = $urandom_range(0, INTERLEAVES - 1);
+      int w = $urandom_range(0, 3);
+      int listed;
+
+      // Sorted distinct corrections, often touching index 0 or 859.
+      for (int v = 0; v < INTERLEAVES; v++) begin
+        int n = $urandom_range(0, 3) == 0 ? CORR_MAX : $urandom_range(0, CORR_MAX);
+        int first = $urandom_range(0, 1) ? 0 : $urandom_range(0, 200);
+        int j = first;
+        int kept = 0;
+        bit dense = $urandom_range(0, 1);
+        for (int i = 0; i < n && j < RS_N; i++) begin
+          sus_store[v][i] = RS_POS_W'(j);
+          kept++;
+          j += dense ? $urandom_range(1, 3) : $urandom_range(1, 40);
+          if ($urandom_range(0, 7) == 0 && i == n - 2) j = RS_N - 1;
+        end
+        for (int i = kept; i < CORR_MAX; i++) sus_store[v][i] = RS_POS_W'($urandom_range(0, 1023));
+        sus_count[v]  = DEG_W'(kept);
+        sus_source[v] = $urandom_range(0, 3) != 0;
+      end
+      sus_interleave = INTERLEAVE_W'(u);
+      sus_window = WINDOW_W'(w);
+
+      // Reference
+      for (int v = 0; v < INTERLEAVES; v++) begin
+        if (v == u || !sus_source[v]) continue;
+        for (int i = 0; i < sus_count[v]; i++) begin
+          int p = INTERLEAVES * int'(sus_store[v][i]) + v;
+          for (int q = p - w; q <= p + w; q++) begin
+            if (q >= 0 && q < SECTOR_SYMS && q % INTERLEAVES == u) flag[q/INTERLEAVES] = 1;
+          end
+        end
+      end
+      for (int j = 0; j < RS_N && expected.size() < SUSPECT_MAX; j++) begin
+        if (flag[j]) begin
+          expected.push_back(j);
+          in_list[j] = 1;
+        end
+      end
+      listed = expected.size();
+
+      // Rank list with some suspects in it
+      begin
+        bit used[RS_N];
+        for (int i = 0; i < RANK_LEN; i++) begin
+          int j;
+          do begin
+            j = ($urandom_range(0, 2) == 0 && listed > 0) ? expected[$urandom_range(0, listed-1)] :
+                $urandom_range(0, RS_N - 1);
+          end while (used[j]);
+          used[j] = 1;
+          sus_rank[i] = RS_POS_W'(j);
+        end
+      end
+      for (int i = 0; i < RANK_LEN; i++) begin
+        if (!in_list[sus_rank[i]]) expected.push_back(int'(sus_rank[i]));
+      end
+
+      @(negedge clk);
+      sus_start = 1'b1;
+      @(negedge clk);
+      sus_start = 1'b0;
+      while (!sus_done) @(negedge clk);
+      for (int i = 0; i < RANK_LEN; i++) begin
+        if (int'(sus_order[i]) != expected[i]) begin
+          if (mismatches == 0) begin
+            fail($sformatf(
+                 "suspect order case %0d (interleave %0d window %0d): entry %0d is %0d, expected %0d",
+                 c,
+                 u,
+                 w,
+                 i,
+                 sus_order[i],
+                 expected[i]
+                 ));
+          end
+          mismatches++;
+          break;
+        end
+      end
+    end
+    if (mismatches == 0) passed++;
+    else failed++;
+    $display("suspect order alone: %0d cases, %0d mismatches", SUSPECT_CASES, mismatches);
+  endtask
+
   // MAIN
   initial begin
     gf_init();
@@ -538,8 +663,11 @@ module tcr_retry_sched_tb;
     wb_bus.write_done = 1'b0;
     wb_bus.crc_done = 1'b0;
     wb_bus.crc_match = 1'b0;
+    sus_start = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
+
+    test_suspect_alone();
 
     sc_trial0(sc[0], 0);
     run(0);
