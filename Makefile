@@ -77,6 +77,8 @@ model-test:
 	$(BUILD)/model/twin_selftest
 	$(CC) $(CFLAGS) -Idv/model -Isw -o $(BUILD)/model/rs_check dv/model/tcr_rs_check.c $(MODEL_C) -lm
 	$(BUILD)/model/rs_check dv/tests/cases/rs_vectors.txt
+	$(CC) $(CFLAGS) -Idv/model -Isw -o $(BUILD)/model/retry_selftest dv/model/tcr_retry_selftest.c $(MODEL_C) -lm
+	$(BUILD)/model/retry_selftest
 
 # Detector BER of the bit-exact chain against the floating-point receiver
 ber:
