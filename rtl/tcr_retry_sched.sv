@@ -1,4 +1,4 @@
-// Decode scheduler: trials, iterations, passes, write jobs, CRC checks and status.
+// Decode scheduler of the retry decoder, one sector at a time.
 module tcr_retry_sched
   import tcr_pkg::*;
   import tcr_retry_pkg::*;
@@ -77,22 +77,24 @@ module tcr_retry_sched
   logic [TABLE_ENTRIES-1:0]                 table_suspect;
   logic [  INTERLEAVES-1:0][CAND_CNT_W-1:0] cand_limit;
   logic [     MARGIN_W-1:0]                 margin;
+  logic [      ENTRY_W-1:0]                 count;
 
   assign margin = slot.cfg[decode_slot].margin < MARGIN_W'(MARGIN_MIN) ? MARGIN_W'(MARGIN_MIN)
       : slot.cfg[decode_slot].margin;
+  assign count = slot.cfg[decode_slot].count > TABLE_COUNT_W'(TABLE_ENTRIES) ? ENTRY_W'(TABLE_ENTRIES)
+      : ENTRY_W'(slot.cfg[decode_slot].count);
 
   always_ff @(posedge clk) begin
     if (state == SCH_IDLE) begin
       decode_slot <= queue[0];
     end
     if (state == SCH_BEGIN) begin
-      slack <= ERASE_CNT_W'(RS_PARITY) - ERASE_CNT_W'(margin);
-      entries       <= slot.cfg[decode_slot].count > TABLE_COUNT_W'(TABLE_ENTRIES) ? ENTRY_W'(TABLE_ENTRIES)
-          : ENTRY_W'(slot.cfg[decode_slot].count);
-      window <= slot.cfg[decode_slot].window;
-      table_k <= slot.cfg[decode_slot].k;
+      slack         <= ERASE_CNT_W'(RS_PARITY) - ERASE_CNT_W'(margin);
+      entries       <= count;
+      window        <= slot.cfg[decode_slot].window;
+      table_k       <= slot.cfg[decode_slot].k;
       table_suspect <= slot.cfg[decode_slot].suspect;
-      cand_limit <= slot.cand_limit[decode_slot];
+      cand_limit    <= slot.cand_limit[decode_slot];
     end
   end
 

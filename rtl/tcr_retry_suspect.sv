@@ -30,7 +30,6 @@ module tcr_retry_suspect
   typedef enum logic [1:0] {
     SUS_IDLE,
     SUS_MERGE,
-    SUS_MARK,
     SUS_FILL
   } sus_state_e;
 
@@ -233,13 +232,11 @@ module tcr_retry_suspect
             placed <= '0;
           end
         end
+        // The last suspect is marked in the cycle of merge_end.
         SUS_MERGE: begin
           if (merge_end) begin
-            state <= SUS_MARK;
+            state <= SUS_FILL;
           end
-        end
-        SUS_MARK: begin
-          state <= SUS_FILL;
         end
         default: begin
           if (placed == COUNT_W'(RANK_LEN)) begin
