@@ -18,6 +18,8 @@
       longint first_cycle;
       longint last_cycle;
       sys_config_t settings;
+      bit has_slot;
+      bit overrun_before;
       int symbols[SYS_SYMBOLS];  // {cand, score, value} as the model takes them
     } tap_sector_t;
 
@@ -31,6 +33,7 @@
       int iterations;
       int trials;
       bit recovered;
+      bit overrun_before;
       bit written;  // the model's bytes equal the written data
       logic [7:0] data[SECTOR_BYTES];
     } retry_expect_t;
@@ -56,6 +59,11 @@
     int protocol_expected;
     int protocol_seen;
     longint fragments_dropped;
+    int slots_held;
+    int slots_freed;  // in the cycle being sampled
+    bit overrun_pending;
+    int sectors_dropped;
+    int overruns_seen;
 
     retry_expect_t retry_expected[$];
     retry_delivered_t retry_delivered[$];
@@ -141,17 +149,26 @@
 
     // CAPTURE RULES
     // The expected capture follows the symbols seen on the tap, so that a
-    // fault of the tap and a fault of the capture are told apart.
-    function automatic bit capture_symbol(longint at);
-      bit protocol = 1'b0;
+    // fault of the tap and a fault of the capture are told apart. A slot
+    // freed in a cycle is still busy in that cycle, so frees are applied
+    // after the cycle's first symbol.
+    function automatic void capture_drop();
+      if (capture.has_slot) begin
+        slots_freed++;
+        if (capture.overrun_before) overrun_pending = 1'b1;
+      end
+      capture_busy = 1'b0;
+      fragments_dropped++;
+    endfunction
+
+    function automatic void capture_symbol(longint at, ref bit protocol, ref bit overrun);
       int packed_symbol = int'({tap_cand, tap_score, tap_value});
       if (capture_busy && tap_first === 1'b1) begin
         protocol = 1'b1;
-        capture_busy = 1'b0;
-        fragments_dropped++;
+        capture_drop();
       end
       if (!capture_busy) begin
-        if (tap_first !== 1'b1 || !sys_config.enable) return protocol;
+        if (tap_first !== 1'b1 || !sys_config.enable) return;
         capture_busy = 1'b1;
         capture_count = 0;
         capture.seq = int'(tap_seq);
@@ -159,19 +176,30 @@
         capture.first_cycle = at;
         capture.settings = sys_config;
         capture.sector = expect_by_seq.exists(int'(tap_seq)) ? expect_by_seq[int'(tap_seq)].sector : -1;
+        capture.has_slot = slots_held < tcr_pkg::SLOTS;
+        capture.overrun_before = 1'b0;
+        if (capture.has_slot) begin
+          slots_held++;
+          capture.overrun_before = overrun_pending;
+          overrun_pending = 1'b0;
+        end else begin
+          overrun = 1'b1;
+          overrun_pending = 1'b1;
+          sectors_dropped++;
+        end
       end
       capture.symbols[capture_count] = packed_symbol;
       if (capture_count == SYS_SYMBOLS - 1 && tap_last === 1'b1) begin
         capture.last_cycle = at;
         capture_busy = 1'b0;
-        tap_sectors.push_back(capture);
-        predict_retry(capture);
+        if (capture.has_slot) begin
+          tap_sectors.push_back(capture);
+          predict_retry(capture);
+        end else $display("cycle %0d: tap seq %0d complete, dropped for lack of a slot", at, capture.seq);
       end else if (capture_count == SYS_SYMBOLS - 1 || tap_last === 1'b1) begin
         protocol = 1'b1;
-        capture_busy = 1'b0;
-        fragments_dropped++;
+        capture_drop();
       end else capture_count++;
-      return protocol;
     endfunction
 
     function automatic void predict_retry(tap_sector_t sector);
@@ -191,6 +219,7 @@
       entry.iterations = tcr_rm_iterations(handle);
       entry.trials = tcr_rm_trials(handle);
       entry.recovered = tcr_rm_recovered(handle) != 0;
+      entry.overrun_before = sector.overrun_before;
       entry.written = sector.sector >= 0;
       for (int i = 0; i < SECTOR_BYTES; i++) begin
         entry.data[i] = 8'(tcr_rm_out_byte(handle, i));
@@ -235,13 +264,13 @@
           (retry_sts_seq !== 16'(retry_head.seq) || retry_sts_fail !== retry_head.fail ||
            retry_sts_corrected !== 8'(retry_head.corrected) || retry_sts_k_total !== 8'(retry_head.k_total) ||
            retry_sts_iterations !== 4'(retry_head.iterations) || retry_sts_trials !== 8'(retry_head.trials) ||
-           retry_sts_overrun_before !== 1'b0)) begin
+           retry_sts_overrun_before !== retry_head.overrun_before)) begin
         retry_status_bad = 1'b1;
-        fail($sformatf("retry beat %0d status seq %0d fail %0d corrected %0d k %0d iterations %0d trials %0d overrun_before %0d, model %0d %0d %0d %0d %0d %0d 0",
+        fail($sformatf("retry beat %0d status seq %0d fail %0d corrected %0d k %0d iterations %0d trials %0d overrun_before %0d, model %0d %0d %0d %0d %0d %0d %0d",
                        retry_beat, retry_sts_seq, retry_sts_fail, retry_sts_corrected, retry_sts_k_total,
                        retry_sts_iterations, retry_sts_trials, retry_sts_overrun_before, retry_head.seq,
                        retry_head.fail, retry_head.corrected, retry_head.k_total, retry_head.iterations,
-                       retry_head.trials));
+                       retry_head.trials, retry_head.overrun_before));
       end
       retry_packet[64*retry_beat+:64] = retry_tdata;
       if (retry_head.seq >= 0)
@@ -282,6 +311,7 @@
                entry.written ? "model and written data" : "model data");
       retry_last_tlast = at;
       retry_in_packet = 1'b0;
+      slots_freed++;
     endfunction
 
     // CYCLE MONITOR
@@ -291,6 +321,7 @@
       bit retry_active = retry_rst_n === 1'b1;
       bit channel_active = rst_n === 1'b1;
       bit protocol = 1'b0;
+      bit overrun = 1'b0;
       logic [40:0] tap_all = {tap_valid, tap_value, tap_score, tap_cand, tap_first, tap_last, tap_abort, tap_seq, tap_cap};
 
       // Tap enable rule
@@ -306,6 +337,8 @@
 
       if (!retry_active) begin
         capture_busy = 1'b0;
+        slots_held = 0;
+        overrun_pending = 1'b0;
         retry_in_packet = 1'b0;
         retry_hold = 1'b0;
         if (retry_tvalid !== 1'b0 || retry_pready !== 1'b0 || retry_evt_protocol !== 1'b0 || retry_evt_overrun !== 1'b0)
@@ -314,11 +347,9 @@
       end
 
       // Capture
-      if (tap_abort === 1'b1 && capture_busy) begin
-        capture_busy = 1'b0;
-        fragments_dropped++;
-      end
-      if (tap_valid === 1'b1) protocol = capture_symbol(at);
+      slots_freed = 0;
+      if (tap_abort === 1'b1 && capture_busy) capture_drop();
+      if (tap_valid === 1'b1) capture_symbol(at, protocol, overrun);
       if (protocol) begin
         protocol_expected++;
         protocol_last_cycle = at;
@@ -326,7 +357,9 @@
       if (retry_evt_protocol === 1'b1) protocol_seen++;
       if (retry_evt_protocol !== protocol)
         fail($sformatf("retry evt_protocol %0d, the capture rules give %0d", retry_evt_protocol, protocol));
-      if (retry_evt_overrun !== 1'b0) fail("retry evt_overrun");
+      if (retry_evt_overrun === 1'b1) overruns_seen++;
+      if (retry_evt_overrun !== overrun)
+        fail($sformatf("retry evt_overrun %0d, the slot rules give %0d", retry_evt_overrun, overrun));
 
       // Output hold rule
       if (retry_hold && (retry_tvalid !== 1'b1 || retry_tdata !== held_tdata || retry_status() !== held_status))
@@ -337,6 +370,7 @@
 
       if (!retry_in_packet && retry_tvalid === 1'b1) retry_start_packet(at);
       if (retry_in_packet && retry_tvalid === 1'b1 && retry_tready === 1'b1) retry_accept_beat(at);
+      slots_held -= slots_freed;
     endfunction
 
     task automatic sys_monitor();
@@ -380,12 +414,12 @@
       retry_check(tcr_retry_pkg::RA_CNT_DELIVERED, 32'(retry_delivered.size()), "CNT_DELIVERED");
       retry_check(tcr_retry_pkg::RA_CNT_FAILED, 32'(retry_failed_sum), "CNT_FAILED");
       retry_check(tcr_retry_pkg::RA_CNT_RECOVERED, 32'(retry_recovered_sum), "CNT_RECOVERED");
-      retry_check(tcr_retry_pkg::RA_CNT_DROPPED, 32'h0, "CNT_DROPPED");
+      retry_check(tcr_retry_pkg::RA_CNT_DROPPED, 32'(sectors_dropped), "CNT_DROPPED");
       retry_check(tcr_retry_pkg::RA_CNT_TRIALS, 32'(retry_trials_sum), "CNT_TRIALS");
-      retry_check(tcr_retry_pkg::RA_EVT_STICKY, protocol_expected != 0 ? 32'h2 : 32'h0, "EVT_STICKY");
+      retry_check(tcr_retry_pkg::RA_EVT_STICKY, {30'h0, protocol_expected != 0, sectors_dropped != 0}, "EVT_STICKY");
       retry_check(tcr_retry_pkg::RA_STATUS, 32'h0, "STATUS");
-      $display("retry decoder: %0d sectors on the tap, %0d delivered, %0d protocol errors, %0d fragments dropped",
-               tap_sectors.size(), retry_delivered.size(), protocol_seen, fragments_dropped);
+      $display("retry decoder: %0d sectors completed in a slot, %0d delivered, %0d protocol errors, %0d fragments and %0d overruns dropped",
+               tap_sectors.size(), retry_delivered.size(), protocol_seen, fragments_dropped, overruns_seen);
     endtask
 
     // SECTOR CHECKS
