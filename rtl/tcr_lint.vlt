@@ -11,3 +11,17 @@ lint_off -rule SYMRSVDWORD -file "*rtl/tcr_evt_if.sv" -match "*abort*"
 // last consumers count field bits and read starts themselves.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tcr_frame_if.sv" -match "*field_last*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tcr_det_if.sv" -match "*sector_start*"
+
+// Retry decoder constants give the whole specification, and the checkers and
+// the model read some that no RTL module needs.
+lint_off -rule UNUSEDPARAM -file "*rtl/tcr_retry_pkg.sv"
+
+// The slot busy flags reach the output unit for its bound checker only.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tcr_retry_slot_if.sv" -match "*busy*"
+
+// The retry registers ignore the protection attributes, and no register field
+// lies in the upper two bytes. The counters read only fail, recovered and
+// trials of the delivered status.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tcr_retry_regs.sv" -match "*pprot*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tcr_retry_regs.sv" -match "*pstrb*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tcr_retry_evt_if.sv" -match "*delivered_status*"
