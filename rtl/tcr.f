@@ -44,4 +44,5 @@ rtl/tcr_regs_counter.sv
 rtl/tcr_regs_apb.sv
 rtl/tcr_regs_zone.sv
 rtl/tcr_regs.sv
+rtl/tcr_tap.sv
 rtl/tcr_top.sv

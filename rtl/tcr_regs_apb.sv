@@ -46,6 +46,7 @@ module tcr_regs_apb
   localparam logic [APB_ADDR_W-1:0] ADDR_SYNC_WINDOW = 14'h028;
   localparam logic [APB_ADDR_W-1:0] ADDR_ERASE_CFG = 14'h02C;
   localparam logic [APB_ADDR_W-1:0] ADDR_LOOP_CFG = 14'h030;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TAP_CTRL = 14'h034;
   localparam logic [APB_ADDR_W-1:0] ADDR_SYNC_POS = 14'h040;
   localparam logic [APB_ADDR_W-1:0] ADDR_LOOP_FREQ = 14'h044;
   localparam logic [APB_ADDR_W-1:0] ADDR_EQ_GAIN = 14'h048;
@@ -105,7 +106,8 @@ module tcr_regs_apb
   localparam int unsigned G_EQ_DC = 13;
   localparam int unsigned G_COUNT = 14;  // counter i at G_COUNT + i
   localparam int unsigned G_EQ_TAP = G_COUNT + COUNTERS;  // tap t at G_EQ_TAP + t
-  localparam int unsigned GLOBALS = G_EQ_TAP + EQ_TAPS;
+  localparam int unsigned G_TAP_CTRL = G_EQ_TAP + EQ_TAPS;
+  localparam int unsigned GLOBALS = G_TAP_CTRL + 1;
 
   function automatic logic [APB_ADDR_W-1:0] global_address(input int unsigned index);
     logic [APB_ADDR_W-1:0] address;
@@ -131,6 +133,7 @@ module tcr_regs_apb
       G_COUNT + CNT_TIMEOUT: address = ADDR_CNT_TIMEOUT;
       G_COUNT + CNT_OVERRUN: address = ADDR_CNT_OVERRUN;
       G_COUNT + CNT_ABORT: address = ADDR_CNT_ABORT;
+      G_TAP_CTRL: address = ADDR_TAP_CTRL;
       default: address = ADDR_EQ_TAP + APB_ADDR_W'(APB_DATA_W / 8 * (index - G_EQ_TAP));
     endcase
     return address;
@@ -170,6 +173,7 @@ module tcr_regs_apb
   logic         [SYNC_LIMIT_W-1:0] sync_window_q;
   logic         [     ERASE_W-1:0] erase_cfg_q;
   logic         [      LOOP_W-1:0] loop_cfg_q;
+  logic                            tap_enable_q;
   logic         [   BIT_IDX_W-1:0] sync_pos_q;
 
   logic         [    COUNTERS-1:0] count_clear;
@@ -237,6 +241,7 @@ module tcr_regs_apb
     global_value[G_LOOP_FREQ]      = APB_DATA_W'(adapt.freq);
     global_value[G_EQ_GAIN]        = APB_DATA_W'(adapt.gain);
     global_value[G_EQ_DC]          = APB_DATA_W'(adapt.dc);
+    global_value[G_TAP_CTRL]       = APB_DATA_W'(tap_enable_q);
     for (int i = 0; i < COUNTERS; i++) begin
       global_value[G_COUNT+i] = count[i];
     end
@@ -271,6 +276,7 @@ module tcr_regs_apb
       sync_window_q    <= SYNC_WINDOW_RESET;
       erase_cfg_q      <= ERASE_CFG_RESET;
       loop_cfg_q       <= '0;
+      tap_enable_q     <= 1'b0;
     end else if (write_done) begin
       if (select_q[G_ZONE_VALID]) begin
         zone_valid_q <= write_merged[ZONES-1:0];
@@ -290,6 +296,9 @@ module tcr_regs_apb
       if (select_q[G_LOOP_CFG]) begin
         loop_cfg_q <= write_merged[LOOP_W-1:0];
       end
+      if (select_q[G_TAP_CTRL]) begin
+        tap_enable_q <= write_merged[0];
+      end
     end
   end
 
@@ -304,6 +313,7 @@ module tcr_regs_apb
   assign cfg.freeze_gain = loop_cfg_q[FREEZE_GAIN];
   assign cfg.freeze_dc = loop_cfg_q[FREEZE_DC];
   assign cfg.freeze_lms = loop_cfg_q[FREEZE_LMS];
+  assign cfg.tap_enable = tap_enable_q;
 
   // COMMIT
   // W1S acts on the full write, whatever the strobes.

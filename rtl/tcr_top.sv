@@ -26,6 +26,16 @@ module tcr_top
     output logic                    evt_abort,
     output logic                    evt_overrun,
     output logic                    evt_zone_error,
+    // soft symbol tap
+    output logic                    tap_valid,
+    output logic [       SYM_W-1:0] tap_value,
+    output logic [       REL_W-1:0] tap_score,
+    output logic                    tap_cand,
+    output logic                    tap_first,
+    output logic                    tap_last,
+    output logic                    tap_abort,
+    output logic [       SEQ_W-1:0] tap_seq,
+    output logic [ ERASE_CNT_W-1:0] tap_cap,
     // APB4 slave
     input  logic [  APB_ADDR_W-1:0] paddr,
     input  logic                    psel,
@@ -129,6 +139,24 @@ module tcr_top
       .sts_erasures      (sts_erasures),
       .sts_seq           (sts_seq),
       .sts_overrun_before(sts_overrun_before)
+  );
+
+  // SOFT SYMBOL TAP
+  tcr_tap u_tap (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cfg      (cfg_bus.unit),
+      .syncpos  (syncpos_bus.sink),
+      .in       (sym_bus.sink),
+      .tap_valid(tap_valid),
+      .tap_value(tap_value),
+      .tap_score(tap_score),
+      .tap_cand (tap_cand),
+      .tap_first(tap_first),
+      .tap_last (tap_last),
+      .tap_abort(tap_abort),
+      .tap_seq  (tap_seq),
+      .tap_cap  (tap_cap)
   );
 
   // REGISTERS AND ZONE TABLE
