@@ -13,6 +13,7 @@
 #define TCR_SYNC_WINDOW        0x028u
 #define TCR_ERASE_CFG          0x02Cu
 #define TCR_LOOP_CFG           0x030u
+#define TCR_TAP_CTRL           0x034u
 #define TCR_SYNC_POS           0x040u
 #define TCR_LOOP_FREQ          0x044u
 #define TCR_EQ_GAIN            0x048u
@@ -63,6 +64,9 @@
 #define TCR_LOOP_FREEZE_GAIN       (1u << 1)
 #define TCR_LOOP_FREEZE_DC         (1u << 2)
 #define TCR_LOOP_FREEZE_LMS        (1u << 3)
+
+/* TAP_CTRL */
+#define TCR_TAP_ENABLE             (1u << 0)
 
 /* zone fields: bit offset into the 1,024-bit zone and width */
 #define TCR_F_OMEGA            0

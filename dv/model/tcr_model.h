@@ -105,6 +105,10 @@ int tcr_twin_interleave_fail(int interleave); /* 1 if the interleave failed */
    the RS decoder, of the oldest sector; -1 out of range. */
 int tcr_twin_edc_failed(int block);
 int tcr_twin_received_symbol(int p);
+/* Score and candidate flag of disk symbol p as the modulation decoder hands
+   it to the RS decoder, of the oldest sector; -1 out of range. */
+int tcr_twin_symbol_score(int p);
+int tcr_twin_symbol_candidate(int p);
 /* ERASE_CFG of the oldest sector, as it stood when the sector's evt_sync_found
    was high (a write completing in that cycle is not seen). */
 int tcr_twin_erase_cfg(void);

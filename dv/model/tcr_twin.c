@@ -509,6 +509,22 @@ int tcr_twin_received_symbol(int p)
     return s->result->received[p];
 }
 
+int tcr_twin_symbol_score(int p)
+{
+    twin_sector_t *s = head();
+    if (!s || !s->result || p < 0 || p >= TWIN_SYMBOLS)
+        return -1;
+    return s->result->score[p];
+}
+
+int tcr_twin_symbol_candidate(int p)
+{
+    twin_sector_t *s = head();
+    if (!s || !s->result || p < 0 || p >= TWIN_SYMBOLS)
+        return -1;
+    return s->result->candidate[p];
+}
+
 int tcr_twin_interleave_fail(int interleave)
 {
     twin_sector_t *s = head();

@@ -107,7 +107,8 @@ static void offer(erasure_list_t *list, int cap, int index, int score)
     list->score[list->count - 1] = score;
 }
 
-static void mark_erasures(const codewords_t *words, uint32_t erase_cfg, erasure_list_t *list)
+static void mark_erasures(const codewords_t *words, uint32_t erase_cfg, erasure_list_t *list,
+                          twin_result_t *result)
 {
     int thr_edc = (int)((erase_cfg >> TCR_ERASE_THR_EDC_SHIFT) & 15u);
     int thr_low = (int)((erase_cfg >> TCR_ERASE_THR_LOW_SHIFT) & 15u);
@@ -131,6 +132,8 @@ static void mark_erasures(const codewords_t *words, uint32_t erase_cfg, erasure_
         int first_after_failure = p % BLOCK_SYMBOLS == 0 && block > 0 && words->edc_failed[block - 1];
         int candidate = invalid || score <= thr_low ||
                         ((words->edc_failed[block] || first_after_failure) && score <= thr_edc);
+        result->score[p] = (unsigned char)score;
+        result->candidate[p] = (unsigned char)candidate;
         if (candidate)
             offer(&list[p % TWIN_INTERLEAVES], cap, p / TWIN_INTERLEAVES, score);
     }
@@ -156,7 +159,7 @@ void twin_decode_field(const unsigned char *field, const unsigned char *reliabil
         symbol[p] = symbol_at(words.nibble, p);
         result->received[p] = (short)symbol[p];
     }
-    mark_erasures(&words, erase_cfg, list);
+    mark_erasures(&words, erase_cfg, list, result);
 
     for (int i = 0; i < TWIN_INTERLEAVES; i++) {
         int word[TCR_RS_N];

@@ -227,6 +227,9 @@ void twin_regs_write(twin_regs_t *regs, int64_t cycle, uint32_t addr, uint32_t d
     case TCR_LOOP_CFG:
         regs->loop_cfg = merge(regs->loop_cfg, data, strb) & 0xFu;
         return;
+    case TCR_TAP_CTRL:
+        regs->tap_ctrl = merge(regs->tap_ctrl, data, strb) & TCR_TAP_ENABLE;
+        return;
     default:
         break;
     }

@@ -82,6 +82,7 @@ typedef struct {
     uint32_t sync_window;
     uint32_t erase_cfg;
     uint32_t loop_cfg;
+    uint32_t tap_ctrl;
     long long pslverr_mismatches;
 } twin_regs_t;
 
@@ -289,6 +290,8 @@ typedef struct {
     int edc_failures;
     unsigned char edc_failed[TWIN_EDC_BLOCKS];
     short received[TWIN_SYMBOLS]; /* symbols as decoded, before the RS decoder */
+    unsigned char score[TWIN_SYMBOLS];
+    unsigned char candidate[TWIN_SYMBOLS];
 } twin_result_t;
 
 void twin_decode_field(const unsigned char *field, const unsigned char *reliability, int mark_level,
