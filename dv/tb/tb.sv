@@ -27,6 +27,15 @@ module tb;
   logic        evt_abort;
   logic        evt_overrun;
   logic        evt_zone_error;
+  logic        tap_valid;
+  logic [ 9:0] tap_value;
+  logic [ 3:0] tap_score;
+  logic        tap_cand;
+  logic        tap_first;
+  logic        tap_last;
+  logic        tap_abort;
+  logic [15:0] tap_seq;
+  logic [ 5:0] tap_cap;
   logic [13:0] paddr;
   logic        psel;
   logic        penable;
@@ -61,6 +70,15 @@ module tb;
       .evt_abort         (evt_abort),
       .evt_overrun       (evt_overrun),
       .evt_zone_error    (evt_zone_error),
+      .tap_valid         (tap_valid),
+      .tap_value         (tap_value),
+      .tap_score         (tap_score),
+      .tap_cand          (tap_cand),
+      .tap_first         (tap_first),
+      .tap_last          (tap_last),
+      .tap_abort         (tap_abort),
+      .tap_seq           (tap_seq),
+      .tap_cap           (tap_cap),
       .paddr             (paddr),
       .psel              (psel),
       .penable           (penable),
@@ -664,6 +682,117 @@ module tb;
     end
   endfunction
 
+  // SOFT SYMBOL TAP
+  // Every tap output must be 0 in the cycle after one with TAP_CTRL.enable
+  // clear, in every test. While a test keeps them, the sectors seen on the
+  // tap are compared symbol by symbol with the twin's sector of the same
+  // sequence number once it is at the head of the twin's queue.
+  typedef struct {
+    int seq;
+    int cap;
+    int value[SECTOR_SYMBOLS];
+    int score[SECTOR_SYMBOLS];
+    bit cand[SECTOR_SYMBOLS];
+  } tap_sector_t;
+
+  bit tap_enable_reg;  // TAP_CTRL.enable in this cycle
+  bit tap_enable_before = 1'b1;  // in the previous cycle, unknown before cycle 0
+  bit tap_quiet_reported;
+  bit keep_tap;
+  bit tap_open;
+  int tap_count;
+  tap_sector_t tap_current;
+  tap_sector_t tap_done[int];  // by sequence number
+  int tap_sectors_seen;
+  int tap_sectors_compared;
+  int tap_aborts;
+  int tap_symbols;
+
+  function automatic void tap_reset();
+    tap_open = 1'b0;
+    tap_count = 0;
+    tap_done.delete();
+  endfunction
+
+  function automatic void tap_check_quiet();
+    logic [40:0] outputs = {tap_valid, tap_value, tap_score, tap_cand, tap_first, tap_last, tap_abort, tap_seq, tap_cap};
+    if (!tap_enable_before && outputs !== '0 && !tap_quiet_reported) begin
+      tap_quiet_reported = 1'b1;
+      fail($sformatf("tap outputs 0x%011x with TAP_CTRL.enable clear in the cycle before", outputs));
+    end
+  endfunction
+
+  function automatic void tap_sample();
+    if (tap_abort === 1'b1) begin
+      tap_aborts++;
+      if (tap_valid === 1'b1) fail("tap_abort with a symbol");
+      tap_open = 1'b0;
+    end
+    if (tap_valid !== 1'b1) return;
+    tap_symbols++;
+    if (tap_first === 1'b1) begin
+      if (tap_open) fail($sformatf("tap_first after %0d symbols of seq %0d", tap_count, tap_current.seq));
+      tap_open = 1'b1;
+      tap_count = 0;
+      tap_current.seq = int'(tap_seq);
+      tap_current.cap = int'(tap_cap);
+    end else if (!tap_open) begin
+      fail("tap symbol outside a sector");
+      return;
+    end
+    if (int'(tap_seq) != tap_current.seq || int'(tap_cap) != tap_current.cap)
+      fail($sformatf("tap symbol %0d of seq %0d carries seq %0d cap %0d, the sector started with cap %0d", tap_count,
+                     tap_current.seq, tap_seq, tap_cap, tap_current.cap));
+    if (tap_last !== (tap_count == SECTOR_SYMBOLS - 1))
+      fail($sformatf("tap_last %0d on symbol %0d of seq %0d", tap_last, tap_count, tap_current.seq));
+    if (tap_count < SECTOR_SYMBOLS) begin
+      tap_current.value[tap_count] = int'(tap_value);
+      tap_current.score[tap_count] = int'(tap_score);
+      tap_current.cand[tap_count] = tap_cand;
+    end
+    tap_count++;
+    if (tap_count == SECTOR_SYMBOLS) begin
+      tap_open = 1'b0;
+      tap_sectors_seen++;
+      if (keep_tap) tap_done[tap_current.seq] = tap_current;
+    end
+  endfunction
+
+  function automatic void tap_compare();
+    int seq;
+    int cap;
+    int bad = 0;
+    tap_sector_t sector;
+    if (tap_done.size() == 0 || tcr_twin_pending() == 0) return;
+    seq = tcr_twin_seq() & SEQ_MASK;
+    if (!tap_done.exists(seq)) return;
+    sector = tap_done[seq];
+    tap_done.delete(seq);
+    tap_sectors_compared++;
+    cap = (tcr_twin_erase_cfg() >> 8) & 'h3F;
+    if (cap > ERASE_LIMIT) cap = ERASE_LIMIT;
+    if (sector.cap != cap) fail($sformatf("tap seq %0d cap %0d, twin %0d", seq, sector.cap, cap));
+    for (int p = 0; p < SECTOR_SYMBOLS; p++) begin
+      int value = tcr_twin_received_symbol(p);
+      int score = tcr_twin_symbol_score(p);
+      int cand = tcr_twin_symbol_candidate(p);
+      if (sector.value[p] != value || sector.score[p] != score || int'(sector.cand[p]) != cand) begin
+        bad++;
+        if (bad <= 4)
+          fail($sformatf("tap seq %0d symbol %0d value %0d score %0d cand %0d, twin %0d %0d %0d", seq, p,
+                         sector.value[p], sector.score[p], sector.cand[p], value, score, cand));
+      end
+    end
+    if (bad > 4) fail($sformatf("tap seq %0d: %0d symbols differ from the twin", seq, bad));
+  endfunction
+
+  // The enable acts on the tap register in the cycle after the write.
+  function automatic void tap_follow_enable(bit active, bit write);
+    tap_enable_before = active && tap_enable_reg;
+    if (!active) tap_enable_reg = 1'b0;
+    else if (write && paddr == REG_TAP_CTRL && pslverr !== 1'b1 && pstrb[0] === 1'b1) tap_enable_reg = pwdata[0];
+  endfunction
+
   // CYCLE MONITOR
   // Samples the ports at the falling edge, when every input of the cycle has
   // been driven and every output has settled, and steps the twin once.
@@ -681,7 +810,11 @@ module tb;
       score_output();
       count_events();
       if (det_probe_on) det_take_design();
+      tap_sample();
+      tap_compare();
     end
+    tap_check_quiet();
+    tap_follow_enable(active, apb_write);
     if (apb_done) apb_done_cycle = cycle;
     tcr_twin_cycle(int'(active), longint'(adc_data), int'(read_gate === 1'b1), int'(zone_sel),
                    int'(apb_write), int'(paddr), pwdata, int'(pstrb), int'(pslverr === 1'b1),
@@ -694,6 +827,7 @@ module tb;
     if (!active) begin
       receiver_reset();
       lists_reset();
+      tap_reset();
     end
     was_active = active;
     compare_events();

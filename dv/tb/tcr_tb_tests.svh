@@ -60,6 +60,7 @@
         "acq_limit_edges": return 70_000;
         "sync_window_zero": return 45_000;
         "qual_len_zero": return 35_000;
+        "tap_stream": return 120_000;
         default: return 20_000;
       endcase
     endfunction
@@ -588,7 +589,7 @@
     endtask
 
     task automatic test_registers();
-      logic [13:0] undefined[13] = '{14'h00C, 14'h018, 14'h01C, 14'h034, 14'h03C, 14'h078, 14'h07C, 14'h09C,
+      logic [13:0] undefined[13] = '{14'h00C, 14'h018, 14'h01C, 14'h038, 14'h03C, 14'h078, 14'h07C, 14'h09C,
                                       14'h100, 14'h800, 14'hFFC, 14'h2000, 14'h3FFC};
       logic [13:0] unaligned[5] = '{14'h001, 14'h012, 14'h023, 14'h08E, 14'h1001};
       logic [31:0] data;
@@ -608,6 +609,7 @@
       reg_check(REG_SYNC_WINDOW, SYNC_WINDOW_RESET, "SYNC_WINDOW");
       reg_check(REG_ERASE_CFG, ERASE_CFG_RESET, "ERASE_CFG");
       reg_check(REG_LOOP_CFG, 32'h0, "LOOP_CFG");
+      reg_check(REG_TAP_CTRL, 32'h0, "TAP_CTRL");
       reg_check(REG_SYNC_POS, 32'h0, "SYNC_POS");
       reg_check(REG_LOOP_FREQ, 32'h0100_0000, "LOOP_FREQ");
       reg_check(REG_EQ_GAIN, 32'h0, "EQ_GAIN");
@@ -627,12 +629,17 @@
       check_rw(REG_SYNC_WINDOW, 32'h0000_FFFF, "SYNC_WINDOW");
       check_rw(REG_ERASE_CFG, 32'h0000_3FFF, "ERASE_CFG");
       check_rw(REG_LOOP_CFG, 32'h0000_000F, "LOOP_CFG");
+      reg_write(REG_TAP_CTRL, 32'hFFFF_FFFF);
+      reg_check(REG_TAP_CTRL, 32'h1, "TAP_CTRL after writing ones");
+      reg_write(REG_TAP_CTRL, 32'h0, 4'hE);
+      reg_check(REG_TAP_CTRL, 32'h1, "TAP_CTRL after a write without byte 0");
       reg_write(REG_ZONE_VALID, 32'h0);
       reg_write(REG_SYNC_QUAL, SYNC_QUAL_RESET);
       reg_write(REG_SYNC_ACQ_LIMIT, SYNC_ACQ_LIMIT_RESET);
       reg_write(REG_SYNC_WINDOW, SYNC_WINDOW_RESET);
       reg_write(REG_ERASE_CFG, ERASE_CFG_RESET);
       reg_write(REG_LOOP_CFG, 32'h0);
+      reg_write(REG_TAP_CTRL, 32'h0);
 
       step = "read-only registers";
       reg_write(REG_ID, 32'hFFFF_FFFF);
@@ -2755,6 +2762,80 @@
       expect_delivered(1);
     endtask
 
+    // SOFT SYMBOL TAP
+    // The tap stays at 0 while it is disabled. Enabled, it must carry every
+    // symbol handed to the RS decoder as the twin decodes it, at 26 dB so that
+    // scores and candidates vary, under caps of 40, 12 and 50 (shown as 40).
+    // A gate fall in the field gives one abort pulse and no complete sector.
+    task automatic tap_read(int count, logic [31:0] erase_cfg);
+      int seq;
+      reg_write(REG_ERASE_CFG, erase_cfg);
+      lay_sectors(count);
+      begin_read(laid[0], 0, draw_phase());
+      seq = seq_now();
+      foreach (laid[i]) expect_sector(laid[i], seq + i, 1'b0);
+      end_read_after(laid[count-1]);
+    endtask
+
+    task automatic test_tap_stream();
+      int symbols_before;
+      int seen_before;
+      int compared_before;
+      int aborts_before;
+      bring_up();
+      mark_start();
+
+      step = "tap disabled";
+      lay_sectors(2);
+      read_all(0, phase_q);
+      drain();
+      if (tap_symbols != 0 || tap_aborts != 0)
+        fail($sformatf("%0d tap symbols and %0d aborts with the tap disabled", tap_symbols, tap_aborts));
+
+      step = "tap enabled, caps 40, 12 and 50";
+      reg_write(REG_TAP_CTRL, 32'h1);
+      keep_tap = 1'b1;
+      tcr_chan_set_channel(26.0, 2.0, 1.0, 0.0);
+      tap_read(3, ERASE_CFG_RESET);
+      drain();
+      tap_read(2, 32'h0C26);
+      drain();
+      tap_read(1, 32'h3226);
+      drain();
+      tcr_chan_set_channel(100.0, 2.0, 1.0, 0.0);
+      reg_write(REG_ERASE_CFG, ERASE_CFG_RESET);
+      if (tap_sectors_seen != 6 || tap_sectors_compared != 6 || tap_done.size() != 0)
+        fail($sformatf("%0d sectors complete on the tap, %0d compared with the twin, %0d left, expected 6", tap_sectors_seen,
+                       tap_sectors_compared, tap_done.size()));
+
+      step = "gate fall in the field";
+      seen_before = tap_sectors_seen;
+      aborts_before = tap_aborts;
+      lay_sectors(1);
+      begin_read(laid[0], 0, draw_phase());
+      schedule_fall(data_end_cycle(current_read, laid[0]) - 1500);
+      wait_idle();
+      tick(64);
+      if (tap_aborts - aborts_before != 1 || tap_sectors_seen != seen_before || tap_open)
+        fail($sformatf("%0d tap aborts and %0d complete sectors for a read aborted in its field",
+                       tap_aborts - aborts_before, tap_sectors_seen - seen_before));
+      compared_before = tap_sectors_compared;
+      clean_read();
+      drain();
+      if (tap_sectors_compared != compared_before + 1)
+        fail("sector after the abort not compared with the twin");
+
+      step = "tap disabled again";
+      reg_write(REG_TAP_CTRL, 32'h0);
+      symbols_before = tap_symbols;
+      clean_read();
+      drain();
+      if (tap_symbols != symbols_before) fail("tap symbols after the tap was disabled");
+      expect_events(EV_ABORT, 1);
+      $display("tap: %0d symbols, %0d sectors compared with the twin, %0d aborts", tap_symbols, tap_sectors_compared,
+               tap_aborts);
+    endtask
+
     task automatic run_test();
       case (test_name)
         "single_sector": test_single_sector();
@@ -2817,6 +2898,7 @@
         "acq_limit_edges": test_acq_limit_edges();
         "sync_window_zero": test_sync_window_zero();
         "qual_len_zero": test_qual_len_zero();
+        "tap_stream": test_tap_stream();
         default: $fatal(1, "unknown test %s", test_name);
       endcase
     endtask
