@@ -12,6 +12,9 @@ ELAB_CMD = gatesyn lint --top tcr_top --rules chip --no-latches \
            --ours rtl/sim/fakeram_256x128.sv --ours rtl/sim/fakeram7_64x256.sv \
            --blackbox fakeram_256x128 --blackbox fakeram7_64x256 \
            --lists $(BUILD)/elab/ -f rtl/tcr.f
+ELAB_RETRY_CMD = gatesyn lint --top tcr_retry_top --rules chip --no-latches \
+                 --ours rtl/sim/fakeram_256x128.sv --blackbox fakeram_256x128 \
+                 --lists $(BUILD)/elab-retry/ -f rtl/tcr_retry.f
 
 # SYNTHESIS
 # ASAP7 slow corner. Untimed ports and SDC lines that fail stop the run
