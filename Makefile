@@ -8,6 +8,7 @@ include tools/tools.mk
 
 RTL_F := rtl/tcr.f
 SIM_F := rtl/tcr_sim.f
+RETRY_SIM_F := rtl/tcr_retry_sim.f
 MODEL_C := $(filter-out %_selftest.c %_check.c,$(wildcard dv/model/*.c))
 
 FORMAL_JOBS ?= 3
@@ -20,11 +21,14 @@ all: lint test elab
 lint:
 	verilator --lint-only -Wall --top-module tcr_top rtl/tcr_lint.vlt -f $(SIM_F)
 	slang --top tcr_top -f $(SIM_F)
+	verilator --lint-only -Wall --top-module tcr_retry_top rtl/tcr_lint.vlt -f $(RETRY_SIM_F)
+	slang --top tcr_retry_top -f $(RETRY_SIM_F)
 
 # ELABORATION
 elab:
-	mkdir -p $(BUILD)/elab
+	mkdir -p $(BUILD)/elab $(BUILD)/elab-retry
 	$(ELAB_CMD)
+	$(ELAB_RETRY_CMD)
 
 # SYNTHESIS
 synth:

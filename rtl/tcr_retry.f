@@ -12,7 +12,6 @@ rtl/tcr_rsdec_fill.sv
 rtl/tcr_rsdec_syn.sv
 rtl/tcr_rsdec_kes.sv
 rtl/tcr_rsdec_chien.sv
-rtl/tcr_rsdec_fix.sv
 rtl/tcr_rsdec_crc.sv
 rtl/tcr_retry_capture.sv
 rtl/tcr_retry_rank.sv
