@@ -13,7 +13,7 @@ MODEL_C := $(filter-out %_selftest.c %_check.c,$(wildcard dv/model/*.c))
 
 FORMAL_JOBS ?= 3
 
-.PHONY: all lint test elab synth pnr lec gate-level mutants coverage formal formal-run model-test unit-test top-test ber ber-rtl sync-target rs-vectors zone-cases interp-table clean
+.PHONY: all lint test elab synth pnr lec gate-level mutants coverage formal formal-run model-test unit-test top-test ber ber-rtl sync-target retry-gain-model rs-vectors zone-cases interp-table clean
 
 all: lint test elab
 
@@ -106,6 +106,17 @@ sync-target:
 	mkdir -p $(BUILD)/model
 	$(CC) $(CFLAGS) -DTCR_SYNC_TARGET_MAIN -Idv/model -Isw -o $(BUILD)/model/sync_target $(MODEL_C) -lm
 	$(BUILD)/model/sync_target dv/tests/cases/zone_d20.hex profile
+
+# Sector failure rate of the channel and of the retry decoder's candidate
+# tables, at SNR points (centi-dB) where the channel fails some sectors
+RETRY_GAIN_SECTORS ?= 2000
+RETRY_GAIN_JOBS ?= 8
+RETRY_GAIN_POINTS ?= 2320 2330 2340 2350 2360
+
+retry-gain-model:
+	mkdir -p $(BUILD)/model
+	$(CC) $(CFLAGS) -DTCR_RETRY_GAIN_MAIN -Idv/model -Isw -o $(BUILD)/model/retry_gain $(MODEL_C) -lm
+	$(BUILD)/model/retry_gain $(RETRY_GAIN_SECTORS) $(RETRY_GAIN_JOBS) $(RETRY_GAIN_POINTS)
 
 unit-test:
 	BUILD=$(BUILD) scripts/run_unit.sh

@@ -495,9 +495,8 @@ static int eval(const int *poly, int degree, int x)
     return sum;
 }
 
-static void trial_decode(const int *word, const int *erasure, int k, trial_t *t)
+static void trial_decode(const int *syndrome, const int *erasure, int k, trial_t *t)
 {
-    int syndrome[TCR_RS_PARITY];
     int lambda[POLY_SIZE] = {1};
     int previous[POLY_SIZE];
     int omega[TCR_RS_PARITY] = {0};
@@ -508,7 +507,6 @@ static void trial_decode(const int *word, const int *erasure, int k, trial_t *t)
     if (!gf_ready)
         gf_tables();
     memset(t->error, 0, sizeof t->error);
-    tcr_rs_syndromes(word, syndrome);
 
     /* step 1, erasure locator */
     for (int a = 0; a < k; a++) {
@@ -586,7 +584,7 @@ static void trial_decode(const int *word, const int *erasure, int k, trial_t *t)
 
 /* RETRY DECODE */
 typedef struct {
-    int word[TCR_RS_N];
+    int syndrome[TCR_RS_PARITY];
     int rank[RANK_LEN];
     int limit; /* c_u */
     int state;
@@ -605,13 +603,14 @@ typedef struct {
 
 static void rank_interleave(const sector_t *s, int u, int cap, interleave_t *in)
 {
+    int word[TCR_RS_N];
     int key[TCR_RS_N];
     int candidates = 0;
     int taken = 0;
 
     for (int j = 0; j < TCR_RS_N; j++) {
         int packed = s->received[INTERLEAVES * j + u];
-        in->word[j] = VALUE(packed);
+        word[j] = VALUE(packed);
         key[j] = (!CAND(packed) << 4) | SCORE(packed);
         candidates += CAND(packed);
     }
@@ -619,6 +618,8 @@ static void rank_interleave(const sector_t *s, int u, int cap, interleave_t *in)
         for (int j = 0; j < TCR_RS_N && taken < RANK_LEN; j++)
             if (key[j] == value)
                 in->rank[taken++] = j;
+
+    tcr_rs_syndromes(word, in->syndrome);
 
     if (candidates > CAP_MAX)
         candidates = CAP_MAX;
@@ -686,7 +687,7 @@ static int run_trial(decode_t *d, int u, int kind, int suspects)
         suspect_order(d->in, u, d->cfg.window, order);
     else
         memcpy(order, in->rank, sizeof in->rank);
-    trial_decode(in->word, order, k, &t);
+    trial_decode(in->syndrome, order, k, &t);
     d->sector->trials++;
 
     int within = 2 * t.degree - k <= TCR_RS_PARITY - d->cfg.margin;
