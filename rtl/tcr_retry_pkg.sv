@@ -75,12 +75,12 @@ package tcr_retry_pkg;
 
   // RESET VALUES
   // The default table is chosen with the reference model.
-  localparam logic [MARGIN_W-1:0] MARGIN_DEFAULT = 4'd4;
+  localparam logic [MARGIN_W-1:0] MARGIN_DEFAULT = 4'd2;
   localparam logic [WINDOW_W-1:0] WINDOW_DEFAULT = 2'd1;
-  localparam logic [TABLE_COUNT_W-1:0] COUNT_DEFAULT = 4'd6;
+  localparam logic [TABLE_COUNT_W-1:0] COUNT_DEFAULT = 4'd8;
   localparam logic [TABLE_ENTRIES-1:0][TRIAL_K_W-1:0] K_DEFAULT = {
-    6'd0, 6'd0, 6'd20, 6'd24, 6'd30, 6'd30, 6'd36, 6'd36
+    6'd8, 6'd20, 6'd36, 6'd0, 6'd8, 6'd16, 6'd24, 6'd32
   };
-  localparam logic [TABLE_ENTRIES-1:0] SUSPECT_DEFAULT = 8'b0010_1010;
+  localparam logic [TABLE_ENTRIES-1:0] SUSPECT_DEFAULT = 8'b1110_0000;
 
 endpackage
