@@ -525,7 +525,80 @@ shows the state in the cycle of the read access.
 Default table
 ~~~~~~~~~~~~~
 
-.. DEFAULT-TABLE
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Register
+     - Reset
+     - Meaning
+   * - ``RETRY_CFG``
+     - 0x102
+     - ``margin`` 2, ``window`` 1
+   * - ``TRIAL_COUNT``
+     - 0x8
+     - Eight entries
+   * - ``TRIAL`` 0 to 4
+     - 0x020, 0x018, 0x010, 0x008, 0x000
+     - Plain, k = 32, 24, 16, 8 and 0
+   * - ``TRIAL`` 5 to 7
+     - 0x124, 0x114, 0x108
+     - Suspect, k = 36, 20 and 8
+
+We chose the table with the reference model (``make retry-gain-model``), which
+reads 2,000 random sectors per SNR point through the bit-exact detector chain
+at fixed timing, with cap 40, and decodes each one with the channel's own rule
+and with each candidate table. The points lie below the channel's BER 1e-3
+point of 24.11 dB, where the channel fails between 5% and 87% of the sectors.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 18 18 18 18
+
+   * - SNR (dB)
+     - Channel
+     - Plain 36, 30, 24, 18
+     - Default at window 0
+     - Default
+     - Default trials, mean and worst
+   * - 23.2
+     - 86.75%
+     - 50.65%
+     - 27.55%
+     - 24.35%
+     - 12.4, 42
+   * - 23.3
+     - 64.95%
+     - 29.65%
+     - 12.35%
+     - 11.15%
+     - 8.5, 42
+   * - 23.4
+     - 38.25%
+     - 11.75%
+     - 4.20%
+     - 3.25%
+     - 5.8, 40
+   * - 23.5
+     - 16.30%
+     - 4.50%
+     - 1.10%
+     - 0.85%
+     - 4.6, 23
+   * - 23.6
+     - 5.15%
+     - 1.30%
+     - 0.40%
+     - 0.15%
+     - 4.2, 19
+
+The figures are sector failure rates. Most of the gain comes from plain
+trials with small k, which erase few symbols and leave room for errors that
+the candidate rule missed. The suspect entries at window 1 then remove about a
+fifth of the remaining failures. Windows 2 and 3 add more clean suspects than
+errors and do worse than window 1. A margin of 3 or 4 raises the failure rate
+by half at 23.2 dB and doubles it at 23.4 dB. No sector was delivered without
+``sts_fail`` and with data unlike the written data, at any point or table.
 
 Errors and mode changes
 -----------------------
