@@ -202,8 +202,10 @@ static void channel_suite(void)
     static const double snr[] = {23.2, 23.4, 23.6, 23.8};
     static const int caps[] = {40, 20, 8};
     static const int entry[] = {36, 0, 36, 1, 30, 0, 30, 1, 24, 0, 20, 1};
+    static const int reset_entry[] = {32, 0, 24, 0, 16, 0, 8, 0, 0, 0, 36, 1, 20, 1, 8, 1};
     table_t none = {0, 0, 0};
-    table_t table = table_of(6, entry);
+    table_t tables[2] = {table_of(6, entry), table_of(8, reset_entry)};
+    int margins[2] = {4, 2};
     int sectors = 0;
     int channel_failed = 0;
     int zone = open_zone();
@@ -223,15 +225,18 @@ static void channel_suite(void)
             if (!tcr_rm_fail(h))
                 check(output_equals_written(h), "trial 0 alone, data", 0, 1);
 
-            decode(h, cap, 4, 1, table);
-            if (!channel) {
-                check(!tcr_rm_fail(h) && output_equals_written(h), "channel-corrected sector, data", 0, 1);
-                check(tcr_rm_trials(h) == 4, "channel-corrected sector, trials", tcr_rm_trials(h), 4);
-                check(tcr_rm_iterations(h) == 1, "channel-corrected sector, iterations", tcr_rm_iterations(h), 1);
-                check(!tcr_rm_recovered(h), "channel-corrected sector, recovered", tcr_rm_recovered(h), 0);
-            } else if (!tcr_rm_fail(h)) {
-                check(output_equals_written(h), "recovered sector, data", 0, 1);
-                check(tcr_rm_recovered(h), "recovered sector, recovered", tcr_rm_recovered(h), 1);
+            for (int t = 0; t < 2; t++) {
+                decode(h, cap, margins[t], 1, tables[t]);
+                if (!channel) {
+                    check(!tcr_rm_fail(h) && output_equals_written(h), "channel-corrected sector, data", 0, 1);
+                    check(tcr_rm_trials(h) == 4, "channel-corrected sector, trials", tcr_rm_trials(h), 4);
+                    check(tcr_rm_iterations(h) == 1, "channel-corrected sector, iterations", tcr_rm_iterations(h),
+                          1);
+                    check(!tcr_rm_recovered(h), "channel-corrected sector, recovered", tcr_rm_recovered(h), 0);
+                } else if (!tcr_rm_fail(h)) {
+                    check(output_equals_written(h), "recovered sector, data", 0, 1);
+                    check(tcr_rm_recovered(h), "recovered sector, recovered", tcr_rm_recovered(h), 1);
+                }
             }
             sectors++;
             channel_failed += channel;
@@ -239,6 +244,16 @@ static void channel_suite(void)
         }
     }
     printf("channel: %d read sectors, %d failed by the channel\n", sectors, channel_failed);
+
+    /* a read is a function of its seed and SNR */
+    int first = tcr_rm_sector_read(77, 23.4);
+    int again = tcr_rm_sector_read(77, 23.4);
+    int same = 0;
+    for (int p = 0; p < SYMBOLS; p++)
+        same += tcr_rm_get_sym(first, p) == tcr_rm_get_sym(again, p);
+    check(same == SYMBOLS, "read repeated from its seed", same, SYMBOLS);
+    tcr_rm_sector_free(first);
+    tcr_rm_sector_free(again);
 }
 
 /* DESIGN REVIEW CASES */
@@ -378,6 +393,16 @@ static void suspect_suite(void)
     expect_status("suspect trial needed", h, 0, 50, 55, 1, 6, 1);
     decode(h, 40, 4, 0, table);
     expect_status("suspect trial needed, window 0", h, 1, 25, 25, 2, 7, 0);
+    tcr_rm_sector_free(h);
+
+    /* a provisional interleave gives suspects */
+    h = tcr_rm_sector_clean(504);
+    for (int j = 100; j < 140; j++)
+        put(h, position(0, j), j < 125 ? random_error() : 0, 1, 0);
+    for (int j = 100; j < 125; j++)
+        put(h, position(1, j), random_error(), 0, 15);
+    decode(h, 40, 4, 1, table);
+    expect_status("suspects of a provisional interleave", h, 0, 50, 70, 1, 6, 1);
     tcr_rm_sector_free(h);
 
     /* interleave 0 waits for interleave 1 */
