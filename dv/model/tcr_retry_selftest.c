@@ -170,9 +170,14 @@ static void compare_with_twin(int h, int cap)
                       erase_cfg, &result);
 
     int values = 0;
-    for (int p = 0; p < SYMBOLS; p++)
-        values += (tcr_rm_get_sym(h, p) & 0x3FF) == result.received[p];
+    int flags = 0;
+    for (int p = 0; p < SYMBOLS; p++) {
+        int packed = tcr_rm_get_sym(h, p);
+        values += (packed & 0x3FF) == result.received[p];
+        flags += ((packed >> 10) & 15) == result.score[p] && ((packed >> 14) & 1) == result.candidate[p];
+    }
     check(values == SYMBOLS, "symbol values equal to the twin's", values, SYMBOLS);
+    check(flags == SYMBOLS, "scores and candidate flags equal to the twin's", flags, SYMBOLS);
     check(tcr_rm_channel_fail(h, cap) == result.fail, "channel fail equal to the twin's",
           tcr_rm_channel_fail(h, cap), result.fail);
 
