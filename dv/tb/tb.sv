@@ -198,6 +198,85 @@ module tb;
     @(posedge clk);
   end
 
+`ifdef TCR_SYSTEM
+  // RETRY DECODER ON THE TAP
+  // It has its own reset and ready, so that a test can reset the channel
+  // alone or stall the retry output.
+  import tcr_tb_sys_pkg::*;
+
+  logic        retry_rst_n;
+  logic [63:0] retry_tdata;
+  logic        retry_tvalid;
+  logic        retry_tready;
+  logic        retry_tlast;
+  logic        retry_sts_fail;
+  logic [ 7:0] retry_sts_corrected;
+  logic [ 7:0] retry_sts_k_total;
+  logic [ 3:0] retry_sts_iterations;
+  logic [ 7:0] retry_sts_trials;
+  logic [15:0] retry_sts_seq;
+  logic        retry_sts_overrun_before;
+  logic        retry_evt_overrun;
+  logic        retry_evt_protocol;
+  logic [ 7:0] retry_paddr = '0;
+  logic        retry_psel = 1'b0;
+  logic        retry_penable = 1'b0;
+  logic        retry_pwrite = 1'b0;
+  logic [31:0] retry_pwdata = '0;
+  logic [ 3:0] retry_pstrb = '0;
+  logic [ 2:0] retry_pprot = '0;
+  logic [31:0] retry_prdata;
+  logic        retry_pready;
+  logic        retry_pslverr;
+  longint      retry_reset_from = 0;
+  longint      retry_reset_until = 4;
+  longint      retry_stall_from = NEVER;
+  longint      retry_stall_until = NEVER;
+
+  always begin
+    retry_rst_n  <= !(cycle >= retry_reset_from && cycle < retry_reset_until);
+    retry_tready <= !(cycle >= retry_stall_from && cycle < retry_stall_until);
+    @(posedge clk);
+  end
+
+  tcr_retry_top u_retry (
+      .clk               (clk),
+      .rst_n             (retry_rst_n),
+      .s_sym_valid       (tap_valid),
+      .s_sym_value       (tap_value),
+      .s_sym_score       (tap_score),
+      .s_sym_cand        (tap_cand),
+      .s_sym_first       (tap_first),
+      .s_sym_last        (tap_last),
+      .s_sym_abort       (tap_abort),
+      .s_sym_seq         (tap_seq),
+      .s_sym_cap         (tap_cap),
+      .m_axis_tdata      (retry_tdata),
+      .m_axis_tvalid     (retry_tvalid),
+      .m_axis_tready     (retry_tready),
+      .m_axis_tlast      (retry_tlast),
+      .sts_fail          (retry_sts_fail),
+      .sts_corrected     (retry_sts_corrected),
+      .sts_k_total       (retry_sts_k_total),
+      .sts_iterations    (retry_sts_iterations),
+      .sts_trials        (retry_sts_trials),
+      .sts_seq           (retry_sts_seq),
+      .sts_overrun_before(retry_sts_overrun_before),
+      .evt_overrun       (retry_evt_overrun),
+      .evt_protocol      (retry_evt_protocol),
+      .paddr             (retry_paddr),
+      .psel              (retry_psel),
+      .penable           (retry_penable),
+      .pwrite            (retry_pwrite),
+      .pwdata            (retry_pwdata),
+      .pstrb             (retry_pstrb),
+      .pprot             (retry_pprot),
+      .prdata            (retry_prdata),
+      .pready            (retry_pready),
+      .pslverr           (retry_pslverr)
+  );
+`endif
+
   // SCOREBOARD STATE
   // With the timing loop open (off, or frozen from the read start) the read
   // geometry gives D and c(k_last) exactly. With the loop closed it gives the
@@ -1315,7 +1394,15 @@ module tb;
       configure();
       $display("TEST %s SEED %0d", test_name, seed);
       start_bench();
+`ifdef TCR_SYSTEM
+      begin
+        bit found;
+        run_sys_test(found);
+        if (!found) run_test();
+      end
+`else
       run_test();
+`endif
       final_checks();
       if (errors != 0) $fatal(1, "TEST %s SEED %0d FAILED, %0d errors", test_name, seed, errors);
       $display("TEST %s SEED %0d PASSED: %0d cycles, %0d sectors delivered, events lag the twin by up to %0d cycles",
@@ -1325,6 +1412,9 @@ module tb;
 
     // TESTS
 `include "tcr_tb_tests.svh"
+`ifdef TCR_SYSTEM
+`include "tcr_tb_sys_tests.svh"
+`endif
 
   endclass
 
