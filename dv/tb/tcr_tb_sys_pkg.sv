@@ -1,6 +1,5 @@
 package tcr_tb_sys_pkg;
 
-  localparam logic [13:0] SYS_REG_TAP_CTRL = 14'h034;
   localparam int SYS_SYMBOLS = 3440;
   localparam int SYS_CAP_MAX = 40;
 
