@@ -410,6 +410,17 @@ static void suspect_suite(void)
     expect_status("suspects of a provisional interleave", h, 0, 50, 70, 1, 6, 1);
     tcr_rm_sector_free(h);
 
+    /* an iteration whose only acceptances are provisional is followed by another */
+    h = tcr_rm_sector_clean(505);
+    for (int u = 1; u < INTERLEAVES; u++)
+        for (int j = 100; j < 140; j++)
+            put(h, position(u, j), u == 1 && j < 125 ? random_error() : 0, 1, 0);
+    for (int j = 100; j < 125; j++)
+        put(h, position(0, j), random_error(), 0, 15);
+    decode(h, 40, 4, 1, table);
+    expect_status("provisional acceptances only", h, 0, 50, 150, 2, 7, 1);
+    tcr_rm_sector_free(h);
+
     /* interleave 0 waits for interleave 1 */
     h = tcr_rm_sector_clean(501);
     for (int j = 300; j < 325; j++) {
