@@ -261,7 +261,7 @@ static void channel_suite(void)
     tcr_rm_sector_free(again);
 }
 
-/* DESIGN REVIEW CASES */
+/* REOPEN AND PROVISIONAL CASES */
 static const int plain_36_30[] = {36, 0, 30, 0};
 
 /* Interleave 0 holds 42 candidates with 10 errors first and `outside` errors
@@ -276,22 +276,22 @@ static int over_list_sector(int seed, int outside)
     return h;
 }
 
-static void rt1(void)
+static void reopen_suite(void)
 {
     table_t table = table_of(2, plain_36_30);
 
     int h = over_list_sector(101, 1);
-    check(tcr_rm_channel_fail(h, 40), "RT1 channel fails", tcr_rm_channel_fail(h, 40), 1);
+    check(tcr_rm_channel_fail(h, 40), "over-long list, channel fails", tcr_rm_channel_fail(h, 40), 1);
     tcr_rm_trace(1);
     decode(h, 40, 4, 1, table);
     tcr_rm_trace(0);
-    expect_status("RT1 reopen", h, 0, 11, 30, 2, 6, 1);
+    expect_status("reopen", h, 0, 11, 30, 2, 6, 1);
     tcr_rm_sector_free(h);
 
     h = over_list_sector(102, 12);
     decode(h, 40, 4, 1, table);
-    expect_status("RT1 reopen fails", h, 1, 0, 0, 2, 6, 0);
-    check(output_equals_received(h), "RT1 reopen fails, received data", 0, 1);
+    expect_status("reopen fails", h, 1, 0, 0, 2, 6, 0);
+    check(output_equals_received(h), "reopen fails, received data", 0, 1);
     tcr_rm_sector_free(h);
 
     /* no provisional interleave to reopen */
@@ -311,7 +311,7 @@ static void rt1(void)
     tcr_rm_sector_free(h);
 }
 
-static void rt2(void)
+static void provisional_suite(void)
 {
     static const int plain_first[] = {0, 0, 36, 1, 30, 0, 30, 1};
     static const int suspect_first[] = {36, 1, 36, 0};
@@ -323,15 +323,15 @@ static void rt2(void)
             put(h, 400, random_error(), 0, 15);
             for (int j = 100; j < 140; j++)
                 put(h, position(1, j), j < 130 ? random_error() : 0, 1, (j - 100) % 8);
-            check(tcr_rm_channel_fail(h, 40) == 0, "RT2 channel corrects", tcr_rm_channel_fail(h, 40), 0);
+            check(tcr_rm_channel_fail(h, 40) == 0, "trial 0 next to a correction, channel corrects", tcr_rm_channel_fail(h, 40), 0);
             decode(h, 40, 4, window, tables[t]);
-            expect_status(t == 1 ? "RT6 plain k 0 first" : "RT2", h, 0, 31, 40, 1, 4, 0);
+            expect_status(t == 1 ? "table from plain k 0" : "trial 0 next to a correction", h, 0, 31, 40, 1, 4, 0);
             tcr_rm_sector_free(h);
         }
     }
 }
 
-static void rt3(void)
+static void plain_among_suspects(void)
 {
     static const int both[] = {36, 1, 36, 0};
     static const int plain_first[] = {36, 0, 36, 1};
@@ -343,7 +343,7 @@ static void rt3(void)
         for (int j = 500; j < 536; j++)
             put(h, position(1, j), j < 530 ? random_error() : 0, 0, 3);
         decode(h, 40, 4, 1, table_of(2, t ? plain_first : both));
-        expect_status(t ? "RT3 plain first" : "RT3", h, 0, 50, 56, 1, t ? 5 : 6, 1);
+        expect_status(t ? "plain entry first" : "plain entry after a suspect entry", h, 0, 50, 56, 1, t ? 5 : 6, 1);
         tcr_rm_sector_free(h);
     }
 }
@@ -628,9 +628,9 @@ int main(void)
 {
     test_state = 12345;
     channel_suite();
-    rt1();
-    rt2();
-    rt3();
+    reopen_suite();
+    provisional_suite();
+    plain_among_suspects();
     cap_suite();
     suspect_suite();
     window_suite();
