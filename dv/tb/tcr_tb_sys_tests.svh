@@ -50,6 +50,7 @@
 
     longint tap_cut_from = NEVER;
     bit tap_resume;
+    longint last_symbol_handed = -1;  // cycle of the latest symbol 3,439 at the RS decoder input
     bit capture_busy;
     int capture_count;
     capture_sector_t capture;
@@ -98,6 +99,8 @@
         tap_open = 1'b0;
         tap_cut_from = NEVER;
       end
+      if (u_dut.sym_bus.sym_valid === 1'b1 && u_dut.sym_bus.sym_index === 12'(SYS_SYMBOLS - 1))
+        last_symbol_handed = at;
       if (tap_resume && u_dut.sym_bus.sym_valid === 1'b1) begin
         tap_open = 1'b1;
         tap_count = int'(u_dut.sym_bus.sym_index);
@@ -691,16 +694,22 @@
       int seq;
       int protocol_before = protocol_expected;
       int seen_before = protocol_seen;
-      lay_sectors(2, 4000, 4000);
+      lay_sectors(2, 1000, 1000);
       write_pair_defect(laid[1]);
       seq = seq_now();
       fork
         read_outcomes('{OUTCOME_PASS, OUTCOME_FAIL});
         begin
+          longint cut_at;
           wait_tap_symbols(1000);
           tap_enable(1'b0, 1'b1);
+          cut_at = cycle;
           if (phase == 0) begin
-            wait_until_cycle(data_end_cycle(current_read, laid[0]) + 250);
+            longint give_up = cycle + 6000;
+            while (last_symbol_handed < cut_at) begin
+              if (cycle > give_up) $fatal(1, "watchdog: last symbol of the first sector never handed (step '%s')", step);
+              @(posedge clk);
+            end
             tap_enable(1'b1);
           end else begin
             wait_until_cycle(cycle + longint'(1000 * 5510 / SYS_SYMBOLS));
@@ -740,8 +749,9 @@
       wait_tap_symbols(1500);
       schedule_fall(cycle + 2);
       wait_idle();
-      tick(10);
-      if (capture_busy) fail("the aborted sector is still open in capture");
+      wait_event_count(EV_ABORT, events_at_start[EV_ABORT] + 1, 500, step);
+      tick(4);
+      if (capture_busy) fail("the aborted sector is still open in capture after evt_abort");
       lay_sectors(1);
       write_pair_defect(laid[0]);
       seq = seq_now();
