@@ -710,6 +710,7 @@ static int run_trial(decode_t *d, int u, int kind, int suspects)
         else
             printf("retry pass %d iteration %d interleave %d entry %d %s k %d degree %d roots %d %s\n", d->pass + 1,
                    d->iteration + 1, u, kind, suspects ? "suspect" : "plain", k, t.degree, t.roots, verdict);
+        fflush(stdout);
     }
     return accepted;
 }
