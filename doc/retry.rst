@@ -594,10 +594,10 @@ point of 24.11 dB, where the channel fails between 5% and 87% of the sectors.
 
 The figures are sector failure rates. Most of the gain comes from plain
 trials with small k, which erase few symbols and leave room for errors that
-the candidate rule missed. The suspect entries at window 1 then remove about a
-fifth of the remaining failures. Windows 2 and 3 add more clean suspects than
-errors and do worse than window 1. A margin of 3 or 4 raises the failure rate
-by half at 23.2 dB and doubles it at 23.4 dB. No sector was delivered without
+the candidate rule missed. The suspect entries at window 1 then remove between
+a tenth and a quarter of the remaining failures. Windows 2 and 3 do about as
+well as window 0. A margin of 3 or 4 raises the failure rate by half at
+23.2 dB and doubles it at 23.4 dB. No sector was delivered without
 ``sts_fail`` and with data unlike the written data, at any point or table.
 
 Errors and mode changes
