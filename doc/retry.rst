@@ -291,7 +291,7 @@ position is p = 4j + u.
 
 The suspects of interleave u are the symbols of interleave u at disk
 positions p' with 0 ≤ p' ≤ 3,439 and |p' - p| ≤ W for some corrected symbol p
-of another interleave that is accepted at that time, where W is
+of another interleave that is accepted or provisional at that time, where W is
 ``RETRY_CFG.window`` (0 to 3). The suspect list holds their indices in
 ascending order, each once, and at most 40 of them, the lowest. With W = 0 the
 list is empty and a suspect trial equals a plain trial of the same k.
@@ -315,7 +315,8 @@ passes, and each pass runs iterations as follows.
    the table, in order. A plain entry gives the same result in every
    iteration, so it runs in the first iteration of a pass only.
 5. After an iteration, the pass ends if no interleave is open or if the
-   iteration accepted no interleave. Otherwise the next iteration starts.
+   iteration accepted no interleave, provisional acceptances included.
+   Otherwise the next iteration starts.
 
 An iteration that runs no trial still counts as an iteration. A pass has at
 most four iterations, because every iteration but the last accepts an
