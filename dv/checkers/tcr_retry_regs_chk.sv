@@ -2,7 +2,9 @@
 module tcr_retry_regs_chk
   import tcr_pkg::*;
   import tcr_retry_pkg::*;
-(
+#(
+    parameter int unsigned COUNTERS = 6
+) (
     input logic                                  clk,
     input logic                                  rst_n,
     // APB4
@@ -16,10 +18,10 @@ module tcr_retry_regs_chk
     input logic                                  write,
     input logic [           1:0]                 sticky,
     input logic [           1:0]                 sticky_set,
-    input logic [           5:0]                 bump,
-    input logic [           5:0]                 clear,
-    input logic [           5:0][APB_DATA_W-1:0] counter,
-    input logic [           5:0][APB_DATA_W-1:0] amount
+    input logic [  COUNTERS-1:0]                 bump,
+    input logic [  COUNTERS-1:0]                 clear,
+    input logic [  COUNTERS-1:0][APB_DATA_W-1:0] counter,
+    input logic [  COUNTERS-1:0][APB_DATA_W-1:0] amount
 );
 
   default clocking cb @(posedge clk);
@@ -47,20 +49,20 @@ module tcr_retry_regs_chk
   else $error("prdata driven outside a read access");
 
   // STICKY BITS
+  logic [1:0] set_before;
+
+  always_ff @(posedge clk) begin
+    set_before <= sticky_set;
+  end
+
   a_sticky_set :
-  assert property (disable iff (!rst_n) ##1 $past(
-      sticky_set
-  ) != '0 |-> (sticky & $past(
-      sticky_set
-  )) == $past(
-      sticky_set
-  ))
+  assert property (disable iff (!rst_n) (sticky & set_before) == set_before)
   else $error("event lost by the sticky bits");
 
   // COUNTERS
   // An update in the cycle of a clearing write leaves its amount, and a
   // counter stops at all ones.
-  for (genvar c = 0; c < 6; c++) begin : g_counter
+  for (genvar c = 0; c < COUNTERS; c++) begin : g_counter
     logic [APB_DATA_W:0] sum;
 
     assign sum = {1'b0, counter[c]} + {1'b0, amount[c]};
