@@ -363,6 +363,12 @@ package tcr_retry_tb_pkg;
         for (int i = 0; i < USER_BYTES; i++) written[i] = 8'(tcr_rm_written_byte(source, i));
     endfunction
 
+    // A loop, because Verilator expands an array compare into one expression.
+    function bit out_is_written();
+      for (int i = 0; i < USER_BYTES; i++) if (out[i] != written[i]) return 1'b0;
+      return 1'b1;
+    endfunction
+
     function int bound();
       if (trials == 4 && !fail) return DECODE_START_MAX + TRIAL0_CYCLES_MAX + 1;
       return DECODE_START_MAX + decode_bound(cfg) + 1;
@@ -406,7 +412,7 @@ package tcr_retry_tb_pkg;
     int latency_checked;
     longint worst_latency;
     bit check_written = 1'b1;
-    int fail_tally;
+    string kept_status;  // status of the last sector presented, zero after reset
 
     function new();
       regs = new();
@@ -415,6 +421,7 @@ package tcr_retry_tb_pkg;
 
     function void reset();
       regs.reset();
+      kept_status = status_text(0, 0, 0, 0, 0, 0, 0);
       pending.delete();
       foreach (slot_busy[i]) slot_busy[i] = 1'b0;
       overrun_flag = 1'b0;
@@ -505,7 +512,8 @@ package tcr_retry_tb_pkg;
       if (s.tvalid) begin
         if (pending.size() == 0) fail("beat with no captured sector");
         else check_beat(s, free_slot, done);
-      end
+      end else if (sampled_status(s) != kept_status)
+        fail($sformatf("status %s with tvalid low, expected %s", sampled_status(s), kept_status));
 
       // END OF CYCLE
       if (do_write) regs.write(s.paddr, s.pwdata, s.pstrb);
@@ -617,7 +625,7 @@ package tcr_retry_tb_pkg;
         if (e.recovered) recovered++;
         if (e.mismatches > 0)
           fail($sformatf("sector seq %0d: %0d bytes differ from the model", e.seq, e.mismatches));
-        if (!s.sts_fail && e.source >= 0 && check_written && e.out != e.written) begin
+        if (!s.sts_fail && e.source >= 0 && check_written && !e.out_is_written()) begin
           bad_sectors++;
           fail($sformatf("sector seq %0d delivered without sts_fail differs from the written data",
                          e.seq));
@@ -626,14 +634,24 @@ package tcr_retry_tb_pkg;
       end
     endfunction
 
+    static function string status_text(bit fail, int corrected, int k_total, int iterations,
+                                       int trials, int seq, bit overrun_before);
+      return $sformatf(
+          "fail %0b corrected %0d k_total %0d iterations %0d trials %0d seq %0d overrun_before %0b",
+          fail, corrected, k_total, iterations, trials, seq, overrun_before);
+    endfunction
+
+    static function string sampled_status(tcr_retry_sample_t s);
+      return status_text(s.sts_fail, s.corrected, s.k_total, s.iterations, s.trials, s.sts_seq,
+                         s.overrun_before);
+    endfunction
+
     function void check_status(tcr_retry_sample_t s, tcr_retry_expect e);
-      string got = $sformatf(
-          "fail %0b corrected %0d k_total %0d iterations %0d trials %0d seq %0d overrun_before %0b",
-          s.sts_fail, s.corrected, s.k_total, s.iterations, s.trials, s.sts_seq, s.overrun_before);
-      string want = $sformatf(
-          "fail %0b corrected %0d k_total %0d iterations %0d trials %0d seq %0d overrun_before %0b",
-          e.fail, e.corrected, e.k_total, e.iterations, e.trials, e.seq, e.overrun_before);
-      if (got != want) fail($sformatf("status: %s, expected %s", got, want));
+      string want = status_text(e.fail, e.corrected, e.k_total, e.iterations, e.trials, e.seq,
+                                e.overrun_before);
+      if (sampled_status(s) != want)
+        fail($sformatf("status: %s, expected %s", sampled_status(s), want));
+      kept_status = want;
     endfunction
 
     function string summary();

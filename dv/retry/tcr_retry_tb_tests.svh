@@ -65,12 +65,15 @@ task automatic wait_played();
 endtask
 
 task automatic wait_drained(longint limit = DRAIN_LIMIT);
-  longint deadline = bus.cycle + limit;
+  longint deadline;
   wait_played();
+  deadline = bus.cycle + limit;
   while (scoreboard.pending.size() != 0 && bus.cycle < deadline) @(posedge clk);
-  if (scoreboard.pending.size() != 0)
-    fail($sformatf("%0d sectors not delivered within %0d cycles", scoreboard.pending.size(),
-                   limit));
+  foreach (scoreboard.pending[i])
+    fail($sformatf("sector seq %0d (last symbol in cycle %0d, first beat %s, %0d beats out) not delivered within %0d cycles",
+                   scoreboard.pending[i].seq, scoreboard.pending[i].last_cycle,
+                   scoreboard.pending[i].presented ? "presented" : "not presented",
+                   scoreboard.pending[i].beat, limit));
   cycles(4);
 endtask
 
@@ -86,6 +89,11 @@ endtask
 task automatic reg_write_at(longint cycle, bit [7:0] addr, bit [31:0] data);
   wait_cycle(cycle - 1);
   apb.write(addr, data);
+endtask
+
+task automatic reg_read_at(longint cycle, bit [7:0] addr, output bit [31:0] data);
+  wait_cycle(cycle - 1);
+  apb.read(addr, data);
 endtask
 
 task automatic set_table(int count, int k[], bit suspect[]);
@@ -214,6 +222,9 @@ endfunction
 
 // TESTS
 task automatic test_random(int snr, int sectors);
+  void'($value$plusargs("SNR=%d", snr));
+  void'($value$plusargs("SECTORS=%d", sectors));
+  max_cycles = longint'(sectors) * 100_000;
   sink.mode = READY_RANDOM;
   sink.percent = 70;
   for (int i = 0; i < sectors; i++) begin
@@ -222,12 +233,16 @@ task automatic test_random(int snr, int sectors);
     pace_e pace = rng.chance(60) ? PACE_CHANNEL : PACE_MIXED;
     p = play_of(new_read(seed * 1000 + i, snr), cap, pace);
     p.gap_before = rng.chance(50) ? 0 : rng.below(30_000);
-    if (rng.chance(25)) begin
-      wait_played();
-      if (rng.chance(50)) set_cfg(rng.range(0, 6), rng.below(4));
-      else default_table();
-    end
     send(p);
+    // configuration writes that land in mid-capture or mid-decode
+    if (rng.chance(30)) begin
+      cycles(rng.below(4000));
+      case (rng.below(3))
+        0: set_cfg(rng.range(0, 6), rng.below(4));
+        1: reg_write(RA_TRIAL + 8'(4 * rng.below(8)), rng.below(64) | (rng.below(2) << 8));
+        default: default_table();
+      endcase
+    end
     if (i == sectors / 2) sink.mode = READY_BURSTS;
   end
 endtask
@@ -691,11 +706,13 @@ task automatic test_registers();
   reg_write(RA_EVT_STICKY, 3);
   read_all_registers();
 
-  // CNT_CAPTURED cleared in the cycle of the last symbol
+  // STATUS in the cycle of a first symbol, and CNT_CAPTURED cleared in the
+  // cycle of the last symbol
   start = bus.cycle + 10;
   p = play_of(build_easy(seed * 10 + 3));
   p.start_cycle = start;
   send(p);
+  reg_read_at(start, RA_STATUS, value);
   reg_write_at(start + LAST_SYM, RA_CNT_CAPTURED, 0);
   reg_read(RA_CNT_CAPTURED, value);
   if (value != 1) fail($sformatf("CNT_CAPTURED %0d after a clear in its update cycle", value));
