@@ -3,18 +3,21 @@ set -euo pipefail
 cd "$(dirname "$0")/.."
 
 usage() {
-  echo "usage: scripts/run_test.sh [-v] [-r] TEST [SEED [+PLUSARG=VALUE ...]]" >&2
+  echo "usage: scripts/run_test.sh [-v] [-r] [-b BENCH] TEST [SEED [+PLUSARG=VALUE ...]]" >&2
   echo "  -v  run in Verilator instead of the simulator" >&2
   echo "  -r  start the design from a random state" >&2
+  echo "  -b  bench: channel (the default) or retry" >&2
   exit 2
 }
 
 use_verilator=0
 random_start=0
-while getopts "vr" option; do
+bench=channel
+while getopts "vrb:" option; do
   case $option in
     v) use_verilator=1 ;;
     r) random_start=1 ;;
+    b) bench=$OPTARG ;;
     *) usage ;;
   esac
 done
@@ -31,6 +34,28 @@ for plusarg in "$@"; do
 done
 build=${BUILD:-build}
 out=$build/sim
+
+# BENCH
+case $bench in
+  channel)
+    rtl_f=${RTL_F:-rtl/tcr_sim.f}
+    tb_f=dv/tb.f
+    top=tb
+    start_module=tcr_top
+    tb_sources="dv/tb dv/tb.f"
+    verilator_dir=verilator
+    ;;
+  retry)
+    rtl_f=${RTL_F:-rtl/tcr_retry_sim.f}
+    tb_f=dv/retry.f
+    top=tb_retry
+    start_module=tcr_retry_top
+    tb_sources="dv/retry dv/retry.f"
+    verilator_dir=verilator-retry
+    out=$out/retry
+    ;;
+  *) usage ;;
+esac
 mkdir -p "$out"
 
 # SIM and SIM_OPTS come from the Makefile, or from the tool include when the
@@ -39,7 +64,6 @@ tools_var() {
   make -s --no-print-directory -f tools/tools.mk BUILD="$build" --eval "print: ; @echo $1" print
 }
 
-rtl_f=${RTL_F:-rtl/tcr_sim.f}
 model_c=$(ls dv/model/*.c | grep -v -e '_selftest\.c$' -e '_check\.c$')
 suffix=""
 [ $use_verilator = 1 ] && suffix=.verilator
@@ -58,9 +82,9 @@ if [ $use_verilator = 1 ]; then
   # The model is compiled as C into an archive because Verilator builds
   # its inputs as C++.
   # The lock lets runs started together wait for one build.
-  binary=$out/verilator/Vtb
-  sources="rtl dv/tb dv/checkers dv/model dv/tb.f"
-  exec 9>"$out/verilator.lock"
+  binary=$out/$verilator_dir/V$top
+  sources="rtl dv/checkers dv/model $tb_sources"
+  exec 9>"$out/$verilator_dir.lock"
   flock 9
   if [ ! -x "$binary" ] || [ -n "$(find $sources -newer "$binary" -print -quit)" ]; then
     if ! (
@@ -71,11 +95,11 @@ if [ $use_verilator = 1 ]; then
         ${CC:-gcc} -O2 -c "$file" -o "$out/model/$(basename "$file" .c).o"
       done
       ar rcs "$out/model/libtcr_model.a" "$out"/model/*.o
-      verilator --binary --timing --assert -Wno-fatal ${VERILATOR_FLAGS:-} --top-module tb \
-        -f "$rtl_f" -f dv/tb.f "$(realpath "$out/model/libtcr_model.a")" -LDFLAGS -lm \
-        -Mdir "$out/verilator" -j "$(nproc)"
-    ) >"$out/verilator-build.log" 2>&1; then
-      echo "FAIL $label: Verilator build, see $out/verilator-build.log"
+      verilator --binary --timing --assert -Wno-fatal ${VERILATOR_FLAGS:-} --top-module $top \
+        -f "$rtl_f" -f $tb_f "$(realpath "$out/model/libtcr_model.a")" -LDFLAGS -lm \
+        -Mdir "$out/$verilator_dir" -j "$(nproc)"
+    ) >"$out/$verilator_dir-build.log" 2>&1; then
+      echo "FAIL $label: Verilator build, see $out/$verilator_dir-build.log"
       exit 1
     fi
   fi
@@ -87,8 +111,10 @@ else
   sim=${SIM:-$(tools_var '$(SIM)')}
   sim_opts=${SIM_OPTS:-$(tools_var '$(SIM_OPTS)')}
   random_opts=""
+  # The tool include names the channel's top as the random start module.
   [ $random_start = 1 ] && random_opts=$(tools_var "\$(call SIM_RAND,$seed)")
-  run=($sim $sim_opts -f "$rtl_f" -f dv/tb.f $model_c --top tb $random_opts +TEST="$test" +SEED="$seed" "$@")
+  random_opts=${random_opts//tcr_top/$start_module}
+  run=($sim $sim_opts -f "$rtl_f" -f $tb_f $model_c --top $top $random_opts +TEST="$test" +SEED="$seed" "$@")
 fi
 
 # RUN

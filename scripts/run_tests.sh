@@ -3,14 +3,23 @@
 # parallel. A line marked known is a listed failure: it is run and reported,
 # and does not fail the list, but a pass is reported so that the mark can be
 # removed. A line marked random-start starts the design from a random state.
+# With -b retry the lines run on the retry decoder's bench, from its own list.
 set -uo pipefail
 cd "$(dirname "$0")/.."
-list=${1:-dv/tests.list}
+bench=channel
+if [ "${1:-}" = -b ]; then
+  bench=${2:?usage: scripts/run_tests.sh [-b BENCH] [LIST]}
+  shift 2
+fi
+default_list=dv/tests.list
+[ "$bench" = retry ] && default_list=dv/retry_tests.list
+list=${1:-$default_list}
+export bench
 jobs=${JOBS:-$(nproc)}
 run_line() {
   local test=$1 seed=$2
   shift 2
-  local known=0 options=() result mark
+  local known=0 options=(-b "$bench") result mark
   for mark in "$@"; do
     case $mark in
       known) known=1 ;;
@@ -21,7 +30,7 @@ run_line() {
         ;;
     esac
   done
-  result=$(scripts/run_test.sh ${options[@]+"${options[@]}"} "$test" "$seed")
+  result=$(scripts/run_test.sh "${options[@]}" "$test" "$seed")
   if [ $known = 1 ]; then
     case $result in
       PASS*) echo "KNOWN-NOW-PASSES ${result#PASS }" ;;
