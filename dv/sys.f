@@ -1,5 +1,4 @@
 +define+TCR_SYSTEM
--f rtl/tcr_sim.f
 rtl/tcr_retry_pkg.sv
 rtl/tcr_retry_cfg_if.sv
 rtl/tcr_retry_rank_if.sv
@@ -15,5 +14,11 @@ rtl/tcr_retry_sched.sv
 rtl/tcr_retry_out.sv
 rtl/tcr_retry_regs.sv
 rtl/tcr_retry_top.sv
+dv/checkers/tcr_retry_capture_chk.sv
+dv/checkers/tcr_retry_rank_chk.sv
+dv/checkers/tcr_retry_sched_chk.sv
+dv/checkers/tcr_retry_out_chk.sv
+dv/checkers/tcr_retry_regs_chk.sv
+dv/checkers/tcr_retry_top_chk.sv
 dv/tb/tcr_tb_sys_pkg.sv
 -f dv/tb.f
