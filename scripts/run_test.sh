@@ -6,7 +6,7 @@ usage() {
   echo "usage: scripts/run_test.sh [-v] [-r] [-b BENCH] TEST [SEED [+PLUSARG=VALUE ...]]" >&2
   echo "  -v  run in Verilator instead of the simulator" >&2
   echo "  -r  start the design from a random state" >&2
-  echo "  -b  bench: channel (the default) or retry" >&2
+  echo "  -b  bench: channel (the default), retry or sys" >&2
   exit 2
 }
 
@@ -53,6 +53,15 @@ case $bench in
     tb_sources="dv/retry dv/retry.f"
     verilator_dir=verilator-retry
     out=$out/retry
+    ;;
+  sys)
+    rtl_f=${RTL_F:-rtl/tcr_sim.f}
+    tb_f=dv/sys.f
+    top=tb
+    start_module=tcr_top
+    tb_sources="dv/tb dv/tb.f dv/sys.f"
+    verilator_dir=verilator-sys
+    out=$out/sys
     ;;
   *) usage ;;
 esac
