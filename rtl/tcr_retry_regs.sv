@@ -201,8 +201,10 @@ module tcr_retry_regs
         prdata[TRIAL_K_W-1:0] = trial_k[trial_sel];
         prdata[TRIAL_SUSPECT_BIT] = trial_suspect[trial_sel];
       end
-      if (hit_counter) begin
-        prdata = counter[counter_sel];
+      for (int c = 0; c < COUNTERS; c++) begin
+        if (hit_counter && counter_sel == 3'(c)) begin
+          prdata = counter[c];
+        end
       end
     end
   end

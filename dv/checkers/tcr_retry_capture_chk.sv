@@ -51,9 +51,7 @@ module tcr_retry_capture_chk
   else $error("sector completed other than on symbol 3,439 with last");
 
   a_last_ends :
-  assert property (disable iff (!rst_n) next_sym && sym_index == LAST_INDEX |=> !active || $past(
-      begin_sector
-  ))
+  assert property (disable iff (!rst_n) next_sym && sym_index == LAST_INDEX |=> !active)
   else $error("sector still active after its symbol 3,439");
 
   a_events_in_reset :
@@ -81,21 +79,31 @@ module tcr_retry_capture_chk
   assert property (disable iff (!rst_n) complete |-> busy[complete_slot])
   else $error("completion of a free slot");
 
+  // A slot is set only by its take and cleared only by its drop or release,
+  // apart from reset. The reset terms are sampled in the antecedent because
+  // simulators differ in when disable iff sees a reset edge.
+  logic [SLOTS-1:0] busy_before;
+  logic [SLOTS-1:0] taken_before;
+  logic [SLOTS-1:0] freed_before;
+  logic             reset_before;
+
+  always_ff @(posedge clk) begin
+    busy_before  <= busy;
+    reset_before <= !rst_n;
+    for (int s = 0; s < SLOTS; s++) begin
+      taken_before[s] <= take && free_slot == SLOT_IDX_W'(s);
+      freed_before[s] <= (drop_cur && cur_slot == SLOT_IDX_W'(s))
+          || (release_valid && release_slot == SLOT_IDX_W'(s));
+    end
+  end
+
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     a_busy_cleared :
-    assert property (disable iff (!rst_n) $fell(
-        busy[s]
-    ) |-> $past(
-        (drop_cur && cur_slot == SLOT_IDX_W'(s)) || (release_valid && release_slot == SLOT_IDX_W'(s))
-    ))
+    assert property (rst_n && !reset_before && busy_before[s] && !busy[s] |-> freed_before[s])
     else $error("slot %0d freed without its drop or release", s);
 
     a_busy_set :
-    assert property (disable iff (!rst_n) $rose(
-        busy[s]
-    ) |-> $past(
-        take && free_slot == SLOT_IDX_W'(s)
-    ))
+    assert property (rst_n && !reset_before && !busy_before[s] && busy[s] |-> taken_before[s])
     else $error("slot %0d busy without a take", s);
   end
 

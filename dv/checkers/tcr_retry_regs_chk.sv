@@ -63,28 +63,26 @@ module tcr_retry_regs_chk
   // An update in the cycle of a clearing write leaves its amount, and a
   // counter stops at all ones.
   for (genvar c = 0; c < COUNTERS; c++) begin : g_counter
-    logic [APB_DATA_W:0] sum;
+    logic [  APB_DATA_W:0] sum;
+    logic [APB_DATA_W-1:0] saturated;
 
     assign sum = {1'b0, counter[c]} + {1'b0, amount[c]};
+    assign saturated = sum[APB_DATA_W] ? '1 : sum[APB_DATA_W-1:0];
 
     a_update_wins :
-    assert property (disable iff (!rst_n) bump[c] && clear[c] |=> counter[c] == $past(amount[c]))
+    assert property (rst_n && bump[c] && clear[c] |=> counter[c] == $past(amount[c]))
     else $error("counter %0d lost an update in the cycle of its clear", c);
 
     a_update :
-    assert property (disable iff (!rst_n) bump[c] && !clear[c] |=> counter[c] == ($past(
-        sum[APB_DATA_W]
-    ) ? '1 : $past(
-        sum[APB_DATA_W-1:0]
-    )))
+    assert property (rst_n && bump[c] && !clear[c] |=> counter[c] == $past(saturated))
     else $error("counter %0d update wrong or not saturated", c);
 
     a_clear :
-    assert property (disable iff (!rst_n) !bump[c] && clear[c] |=> counter[c] == '0)
+    assert property (rst_n && !bump[c] && clear[c] |=> counter[c] == '0)
     else $error("counter %0d not cleared", c);
 
     a_hold :
-    assert property (disable iff (!rst_n) !bump[c] && !clear[c] |=> $stable(counter[c]))
+    assert property (rst_n && !bump[c] && !clear[c] |=> $stable(counter[c]))
     else $error("counter %0d changed without an update or a clear", c);
   end
 
