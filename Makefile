@@ -123,6 +123,7 @@ unit-test:
 
 top-test:
 	BUILD=$(BUILD) scripts/run_tests.sh dv/tests.list
+	BUILD=$(BUILD) scripts/run_tests.sh -b sys
 
 # COVERAGE
 # Line, branch and cover point figures from Verilator over every passing test
