@@ -1,7 +1,7 @@
 # OPTIONS
-set options [dict create -threads 1 -goal balanced -effort medium]
+set options [dict create -top tcr_top -threads 1 -goal balanced -effort medium]
 foreach {name value} $argv {
-  if {$name ni {-f -sdc -out -platform -threads -goal -effort}} {
+  if {$name ni {-f -sdc -out -platform -top -threads -goal -effort}} {
     error "synth.tcl: unknown word $name"
   }
   dict set options $name $value
@@ -13,19 +13,36 @@ foreach name {-f -sdc -out -platform} {
 }
 set out [dict get $options -out]
 set platform [dict get $options -platform]
+set top [dict get $options -top]
 file mkdir $out
 
 # UNITS
 # Each unit keeps its own module, so cells and paths can be told apart by the
 # instance name in front of the first slash.
-set units {
-  u_itr    tcr_itr
-  u_eq     tcr_eq
-  u_det    tcr_det
-  u_sync   tcr_sync
-  u_moddec tcr_moddec
-  u_rsdec  tcr_rsdec
-  u_regs   tcr_regs
+switch $top {
+  tcr_top {
+    set units {
+      u_itr    tcr_itr
+      u_eq     tcr_eq
+      u_det    tcr_det
+      u_sync   tcr_sync
+      u_moddec tcr_moddec
+      u_rsdec  tcr_rsdec
+      u_regs   tcr_regs
+    }
+  }
+  tcr_retry_top {
+    set units {
+      u_capture tcr_retry_capture
+      u_rank    tcr_retry_rank
+      u_sched   tcr_retry_sched
+      u_out     tcr_retry_out
+      u_regs    tcr_retry_regs
+    }
+  }
+  default {
+    error "synth.tcl: no unit list for $top"
+  }
 }
 
 # LIBRARIES
@@ -67,7 +84,7 @@ foreach line [split [read $list_file] "\n"] {
 }
 close $list_file
 
-read_rtl -top tcr_top {*}$sources
+read_rtl -top $top {*}$sources
 read_sdc [dict get $options -sdc]
 
 # The stages guide the equivalence check of the routed netlist.
@@ -78,7 +95,7 @@ report_results > $out/results.txt
 report_cell_usage > $out/cells.txt
 report_estimate -path_count 4 > $out/estimate.txt
 report_checks -path_count 50 -format end > $out/endpoints.txt
-write_netlist $out/tcr_top.v
+write_netlist $out/$top.v
 
 # The elaboration check refuses latches already, so one here means that
 # synthesis made it.
