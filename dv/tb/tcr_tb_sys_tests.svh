@@ -44,6 +44,7 @@
       bit fail;
       bit model_fail;
       bit written;
+      bit overrun_before;
       longint first_cycle;
       longint tlast_cycle;
     } retry_delivered_t;
@@ -314,6 +315,7 @@
       entry.fail = retry_sts_fail;
       entry.model_fail = retry_head.seq >= 0 ? retry_head.fail : 1'b1;
       entry.written = retry_head.seq >= 0 && retry_head.written;
+      entry.overrun_before = retry_sts_overrun_before;
       entry.first_cycle = retry_first_cycle;
       entry.tlast_cycle = at;
       retry_delivered.push_back(entry);
@@ -803,6 +805,60 @@
       sys_final_checks();
     endtask
 
+    // TEST 6: A FRAGMENT WHILE THE OTHER SLOT IS HELD
+    // The retry output is stalled, so the first sector keeps its slot. The
+    // second is cut by the tap, and its slot is freed in the cycle of the
+    // third sector's first symbol, where it still counts as busy. The third
+    // is dropped with an overrun, and the next sector that takes a slot
+    // carries the flag.
+    task automatic test_sys_fragment_slot();
+      int seq;
+      sys_start(70_000);
+      tap_enable(1'b1);
+      retry_stall_from = cycle;
+
+      step = "fragment with the other slot held";
+      lay_sectors(3, 1000, 1000);
+      write_pair_defect(laid[2]);
+      seq = seq_now();
+      fork
+        read_outcomes('{OUTCOME_PASS, OUTCOME_PASS, OUTCOME_FAIL});
+        begin
+          longint give_up = cycle + 20_000;
+          longint cut_at;
+          while (captured.size() == 0) @(posedge clk);
+          wait_tap_symbols(1000);
+          tap_enable(1'b0, 1'b1);
+          cut_at = cycle;
+          while (last_symbol_handed < cut_at) @(posedge clk);
+          tap_enable(1'b1);
+          while (overruns_seen == 0 && protocol_seen == 0) begin
+            if (cycle > give_up) $fatal(1, "watchdog: no first symbol after the fragment (step '%s')", step);
+            @(posedge clk);
+          end
+          tick(100);
+          retry_stall_until = cycle;
+        end
+      join
+      retry_drain();
+      if (retry_index(seq + 2) >= 0) fail($sformatf("%s: seq %0d delivered, a drop was expected", step, seq + 2));
+      if (overruns_seen != 1 || protocol_seen != 1)
+        fail($sformatf("%s: %0d overruns and %0d protocol errors, expected 1 and 1", step, overruns_seen, protocol_seen));
+
+      step = "retry read after the drop";
+      lay_sectors(1);
+      write_pair_defect(laid[0]);
+      seq = seq_now();
+      read_outcomes('{OUTCOME_FAIL});
+      retry_drain();
+      expect_recovered(seq, step);
+      if (retry_index(seq) >= 0 && !retry_delivered[retry_index(seq)].overrun_before)
+        fail($sformatf("%s: seq %0d delivered without sts_overrun_before", step, seq));
+
+      tap_enable(1'b0);
+      sys_final_checks();
+    endtask
+
     task automatic run_sys_test(output bit found);
       found = 1'b1;
       case (test_name)
@@ -811,6 +867,7 @@
         "sys_cap_below_40": test_sys_cap_below_40();
         "sys_tap_toggle": test_sys_tap_toggle();
         "sys_channel_reset": test_sys_channel_reset();
+        "sys_fragment_slot": test_sys_fragment_slot();
         default: found = 1'b0;
       endcase
     endtask
