@@ -373,6 +373,8 @@ package tcr_retry_tb_pkg;
       if (trials == 4 && !fail) return DECODE_START_MAX + TRIAL0_CYCLES_MAX + 1;
       return DECODE_START_MAX + decode_bound(cfg) + 1;
     endfunction
+
+    longint due_cycle = -1;  // first beat required in this cycle
   endclass
 
   // SCOREBOARD
@@ -410,6 +412,7 @@ package tcr_retry_tb_pkg;
     int bad_sectors;  // delivered without sts_fail and unequal to the written data
     int channel_failures;
     int latency_checked;
+    int follow_checked;  // first beats checked to follow the previous tlast
     longint worst_latency;
     bit check_written = 1'b1;
     string kept_status;  // status of the last sector presented, zero after reset
@@ -512,8 +515,16 @@ package tcr_retry_tb_pkg;
       if (s.tvalid) begin
         if (pending.size() == 0) fail("beat with no captured sector");
         else check_beat(s, free_slot, done);
-      end else if (sampled_status(s) != kept_status)
-        fail($sformatf("status %s with tvalid low, expected %s", sampled_status(s), kept_status));
+      end else begin
+        if (sampled_status(s) != kept_status)
+          fail($sformatf("status %s with tvalid low, expected %s", sampled_status(s), kept_status));
+        if (pending.size() != 0 && pending[0].presented)
+          fail($sformatf("sector seq %0d: tvalid low after beat %0d", pending[0].seq,
+                         pending[0].beat));
+        if (pending.size() != 0 && pending[0].due_cycle == s.cycle)
+          fail($sformatf("sector seq %0d: decode done, first beat missing in the cycle after the previous tlast",
+                         pending[0].seq));
+      end
 
       // END OF CYCLE
       if (do_write) regs.write(s.paddr, s.pwdata, s.pstrb);
@@ -591,6 +602,9 @@ package tcr_retry_tb_pkg;
                              inout tcr_retry_expect done);
       tcr_retry_expect e = pending[0];
       if (!e.presented) begin
+        if (e.due_cycle >= 0 && s.cycle != e.due_cycle)
+          fail($sformatf("sector seq %0d: first beat in cycle %0d, expected in cycle %0d", e.seq,
+                         s.cycle, e.due_cycle));
         e.presented = 1'b1;
         e.first_beat_cycle = s.cycle;
         check_status(s, e);
@@ -619,6 +633,16 @@ package tcr_retry_tb_pkg;
       e.beat++;
       if (s.tlast || e.beat == BEATS) begin
         void'(pending.pop_front());
+        // The next sector's decode has surely ended when its bound from the
+        // later of its last symbol and this sector's first beat has passed.
+        if (pending.size() != 0) begin
+          tcr_retry_expect next = pending[0];
+          longint start = next.last_cycle > e.first_beat_cycle ? next.last_cycle : e.first_beat_cycle;
+          if (!next.presented && s.cycle >= start + next.bound()) begin
+            next.due_cycle = s.cycle + 1;
+            follow_checked++;
+          end
+        end
         free_slot[e.slot] = 1'b1;
         delivered++;
         if (e.fail) failed++;
@@ -656,9 +680,9 @@ package tcr_retry_tb_pkg;
 
     function string summary();
       return $sformatf(
-          "captured %0d delivered %0d failed %0d recovered %0d dropped %0d protocol %0d aborts %0d worst decode %0d cycles (%0d timed)",
+          "captured %0d delivered %0d failed %0d recovered %0d dropped %0d protocol %0d aborts %0d worst decode %0d cycles (%0d timed, %0d following)",
           captured, delivered, failed, recovered, dropped, protocol_errors, aborts, worst_latency,
-          latency_checked);
+          latency_checked, follow_checked);
     endfunction
   endclass
 
