@@ -1,12 +1,16 @@
-// SNRs of the random tests in centi-dB, below the channel's BER 1e-3 point
+// SNRs of the random tests in centi-dB, below the channel's BER 1e-3 point.
+// Nearly every sector fails at the three lower points, in the channel and in
+// the retry decoder, so SNR_RECOVER adds sectors that the table recovers.
 localparam int SNR_HIGH = 2250;
 localparam int SNR_MID = 2200;
 localparam int SNR_LOW = 2150;
+localparam int SNR_RECOVER = 2340;
 
 localparam longint DRAIN_LIMIT = 150_000;
 
 int outcome[int];  // seq to 0 when the sector must be recovered, 1 when it must fail
 int outcome_seen[int];
+string status_by_hand[int];  // seq to the status worked out from the rules
 
 // HELPERS
 task automatic cycles(int count);
@@ -58,6 +62,15 @@ endtask
 
 task automatic expect_outcome(tcr_retry_play p, bit must_fail);
   outcome[p.seq] = must_fail;
+endtask
+
+// Status of a directed sector under the default margin of 2, worked out
+// trial by trial.
+task automatic expect_status(tcr_retry_play p, bit must_fail, int corrected, int k_total,
+                             int iterations, int trials);
+  outcome[p.seq] = must_fail;
+  status_by_hand[p.seq] = tcr_retry_scoreboard::status_text(
+      must_fail, corrected, k_total, iterations, trials, p.seq, 1'b0);
 endtask
 
 task automatic wait_played();
@@ -132,6 +145,15 @@ always @(negedge clk)
     if (bus.sts_fail !== outcome[int'(bus.sts_seq)][0])
       fail($sformatf("sector seq %0d: sts_fail %0b, the specification requires %0b", bus.sts_seq,
                      bus.sts_fail, outcome[int'(bus.sts_seq)]));
+    if (status_by_hand.exists(int'(bus.sts_seq)) &&
+        tcr_retry_scoreboard::status_text(
+        bus.sts_fail, bus.sts_corrected, bus.sts_k_total, bus.sts_iterations, bus.sts_trials,
+        bus.sts_seq, bus.sts_overrun_before) != status_by_hand[int'(bus.sts_seq)])
+      fail($sformatf("sector seq %0d: status %s, worked out by hand %s", bus.sts_seq,
+                     tcr_retry_scoreboard::status_text(
+                     bus.sts_fail, bus.sts_corrected, bus.sts_k_total, bus.sts_iterations,
+                     bus.sts_trials, bus.sts_seq, bus.sts_overrun_before),
+                     status_by_hand[int'(bus.sts_seq)]));
   end
 
 task automatic finish_test();
@@ -249,24 +271,26 @@ endtask
 
 task automatic test_rt1();
   tcr_retry_play p;
+  // trial 0 provisional, reopened, plain 32 accepted in the second pass
   p = play_of(build_rt1(seed * 10 + 1, 1'b0));
-  expect_outcome(p, 1'b0);
+  expect_status(p, 1'b0, 6, 32, 2, 5);
   send(p);
+  // every table entry fails after the reopen
   p = play_of(build_rt1(seed * 10 + 2, 1'b1));
-  expect_outcome(p, 1'b1);
+  expect_status(p, 1'b1, 0, 0, 2, 12);
   send(p);
 endtask
 
 task automatic test_rt2();
   tcr_retry_play p;
   p = play_of(build_rt2(seed * 10 + 1));
-  expect_outcome(p, 1'b0);
+  expect_status(p, 1'b0, 41, 40, 1, 4);
   send(p);
   wait_played();
   // A table that starts with a plain k = 0 entry
   reg_write(RA_TRIAL, 0);
   p = play_of(build_rt2(seed * 10 + 2));
-  expect_outcome(p, 1'b0);
+  expect_status(p, 1'b0, 41, 40, 1, 4);
   send(p);
 endtask
 
@@ -276,12 +300,12 @@ task automatic test_rt3();
   bit suspect[] = '{1'b1, 1'b0};
   set_table(2, k, suspect);
   p = play_of(build_rt3(seed * 10 + 1));
-  expect_outcome(p, 1'b0);
+  expect_status(p, 1'b0, 51, 36, 1, 6);
   send(p);
   wait_played();
   default_table();
   p = play_of(build_rt3(seed * 10 + 2));
-  expect_outcome(p, 1'b0);
+  expect_status(p, 1'b0, 51, 32, 1, 5);
   send(p);
 endtask
 
@@ -290,14 +314,16 @@ task automatic test_rt4();
   int h = build_rt4(seed * 10 + 1);
   if (tcr_rm_channel_fail(h, 20) != 0) fail("model: the channel fails the cap 20 sector");
   p = play_of(h, 20);
-  expect_outcome(p, 1'b0);
+  expect_status(p, 1'b0, 11, 20, 1, 4);
   send(p);
   p = play_of(build_rt4(seed * 10 + 2), 40);
-  expect_outcome(p, 1'b0);
+  expect_status(p, 1'b0, 11, 32, 2, 5);
   send(p);
   p = play_of(build_rt4(seed * 10 + 3), 55);
+  expect_status(p, 1'b0, 11, 32, 2, 5);
   send(p);
   p = play_of(build_rt4(seed * 10 + 4), 0);
+  expect_status(p, 1'b0, 11, 0, 1, 4);
   send(p);
 endtask
 
@@ -352,7 +378,8 @@ task automatic test_window();
     wait_drained();
     set_cfg(int'(MARGIN_DEFAULT), w);
     p = play_of(build_window(seed * 10 + w));
-    expect_outcome(p, w == 0 || w == 3);
+    if (w == 0 || w == 3) expect_status(p, 1'b1, 18, 0, 2, 15);
+    else expect_status(p, 1'b0, 40, 36, 1, 10);
     send(p);
     send(play_of(build_rt3(seed * 10 + 5 + w)));
   end
@@ -364,7 +391,7 @@ task automatic test_erasures_40();
   for (int u = 0; u < INTERLEAVES; u++)
     for (int i = 0; i < 40; i++) mark(h, pos(u, 21 * i + u), rng.below(16), 1'b1);
   p = play_of(h);
-  expect_outcome(p, 1'b0);
+  expect_status(p, 1'b0, 0, 160, 1, 4);
   send(p);
   h = new_clean(seed * 10 + 2);
   for (int u = 0; u < INTERLEAVES; u++)
@@ -373,7 +400,7 @@ task automatic test_erasures_40();
       corrupt(h, pos(u, 21 * i + u));
     end
   p = play_of(h);
-  expect_outcome(p, 1'b0);
+  expect_status(p, 1'b0, 160, 160, 1, 4);
   send(p);
 endtask
 
@@ -793,6 +820,7 @@ task automatic run_test();
     "random_snr_high": test_random(SNR_HIGH, 10);
     "random_snr_mid": test_random(SNR_MID, 10);
     "random_snr_low": test_random(SNR_LOW, 10);
+    "random_recover": test_random(SNR_RECOVER, 12);
     "rt1": test_rt1();
     "rt2": test_rt2();
     "rt3": test_rt3();
