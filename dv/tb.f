@@ -8,5 +8,6 @@ dv/checkers/tcr_regs_chk.sv
 dv/checkers/tcr_rsdec_chk.sv
 dv/checkers/tcr_sync_chk.sv
 dv/checkers/tcr_top_chk.sv
+dv/checkers/tcr_tap_chk.sv
 dv/checkers/tcr_cover_chk.sv
 dv/tb/tb.sv
