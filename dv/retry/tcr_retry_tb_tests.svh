@@ -790,6 +790,20 @@ task automatic test_registers();
   wait_drained();
   read_all_registers();
 
+  // STATUS.decode busy, known to be high from DECODE_START_MAX after the
+  // last symbol until the cycle before the decode ends
+  start = bus.cycle + 10;
+  p = play_of(build_rt1(seed * 10 + 12, 1'b1));
+  p.start_cycle = start;
+  send(p);
+  reg_read_at(start + LAST_SYM + 100, RA_STATUS, value);
+  @(negedge clk);
+  while (bus.m_axis_tvalid !== 1'b1) @(negedge clk);
+  if (bus.cycle - 1 > start + LAST_SYM + 100 && value[2] !== 1'b1)
+    fail($sformatf("STATUS 0x%0h in mid-decode", value));
+  @(posedge clk);
+  wait_drained();
+
   // STATUS while sectors are held
   sink.mode = READY_NEVER;
   send(play_of(build_easy(seed * 10 + 9)));
