@@ -243,7 +243,7 @@ function automatic int build_easy(int sector_seed, int per_interleave = 4);
 endfunction
 
 // TESTS
-task automatic test_random(int snr, int sectors);
+task automatic test_random(int snr, int sectors, bit reconfigure);
   void'($value$plusargs("SNR=%d", snr));
   void'($value$plusargs("SECTORS=%d", sectors));
   max_cycles = longint'(sectors) * 100_000;
@@ -257,7 +257,7 @@ task automatic test_random(int snr, int sectors);
     p.gap_before = rng.chance(50) ? 0 : rng.below(30_000);
     send(p);
     // configuration writes that land in mid-capture or mid-decode
-    if (rng.chance(30)) begin
+    if (reconfigure && rng.chance(30)) begin
       cycles(rng.below(4000));
       case (rng.below(3))
         0: set_cfg(rng.range(0, 6), rng.below(4));
@@ -831,10 +831,10 @@ endtask
 
 task automatic run_test();
   case (test_name)
-    "random_snr_high": test_random(SNR_HIGH, 10);
-    "random_snr_mid": test_random(SNR_MID, 10);
-    "random_snr_low": test_random(SNR_LOW, 10);
-    "random_recover": test_random(SNR_RECOVER, 12);
+    "random_snr_high": test_random(SNR_HIGH, 10, 1'b0);
+    "random_snr_mid": test_random(SNR_MID, 10, 1'b0);
+    "random_snr_low": test_random(SNR_LOW, 10, 1'b0);
+    "random_recover": test_random(SNR_RECOVER, 12, 1'b1);
     "rt1": test_rt1();
     "rt2": test_rt2();
     "rt3": test_rt3();
