@@ -859,6 +859,43 @@
       sys_final_checks();
     endtask
 
+    // TEST 7: NOISY SECTORS
+    // At 23.3 dB the channel fails about half of the sectors, and the model
+    // recovers about half of those from the tap symbols. Each sector is read
+    // alone, so that a long retry decode never meets the next sector.
+    task automatic test_sys_low_snr();
+      int failed = 0;
+      int recovered = 0;
+      sys_start(250_000);
+      tap_enable(1'b1);
+      tcr_chan_set_channel(23.3, 2.0, 1.0, 0.0);
+      for (int i = 0; i < 8; i++) begin
+        int seq;
+        step = $sformatf("noisy sector %0d", i);
+        lay_sectors(1);
+        seq = seq_now();
+        read_outcomes('{OUTCOME_EITHER});
+        retry_drain();
+        if (verdicts.size() != 1) continue;
+        if (!verdicts[0].fail) begin
+          expect_recovered(seq, step);
+          expect_same_as_channel(seq, step);
+        end else begin
+          int index = retry_index(seq);
+          failed++;
+          if (index >= 0 && !retry_delivered[index].fail) begin
+            recovered++;
+            expect_recovered(seq, step);
+          end
+        end
+      end
+      tcr_chan_set_channel(100.0, 2.0, 1.0, 0.0);
+      $display("noisy sectors: %0d failed in the channel, %0d of them recovered by the retry decoder", failed, recovered);
+      if (recovered == 0) fail("no sector that the channel failed was recovered, so the test misses its case");
+      tap_enable(1'b0);
+      sys_final_checks();
+    endtask
+
     task automatic run_sys_test(output bit found);
       found = 1'b1;
       case (test_name)
@@ -868,6 +905,7 @@
         "sys_tap_toggle": test_sys_tap_toggle();
         "sys_channel_reset": test_sys_channel_reset();
         "sys_fragment_slot": test_sys_fragment_slot();
+        "sys_low_snr": test_sys_low_snr();
         default: found = 1'b0;
       endcase
     endtask
