@@ -269,6 +269,57 @@ task automatic test_random(int snr, int sectors, bit reconfigure);
   end
 endtask
 
+// Sectors of every kind back to back, with protocol errors, aborts, resets,
+// enable changes and configuration writes in between.
+task automatic test_mix(int sectors);
+  pace_e paces[] = '{PACE_CHANNEL, PACE_DENSE, PACE_SPARSE, PACE_MIXED};
+  void'($value$plusargs("SECTORS=%d", sectors));
+  max_cycles = longint'(sectors) * 40_000;
+  sink.mode = READY_RANDOM;
+  sink.percent = 50;
+  for (int i = 0; i < sectors; i++) begin
+    tcr_retry_play p;
+    int kind = rng.below(100);
+    int h;
+    case (rng.below(5))
+      0: h = build_rt1(seed * 1000 + i, rng.chance(30));
+      1: h = build_rt3(seed * 1000 + i);
+      2: h = build_window(seed * 1000 + i);
+      default: h = build_easy(seed * 1000 + i, rng.below(12));
+    endcase
+    p = play_of(h, rng.chance(80) ? 40 : rng.below(64), paces[rng.below(4)]);
+    p.gap_before = rng.chance(60) ? 0 : rng.below(6000);
+    if (kind < 10) p.last_at = rng.below(LAST_SYM);
+    else if (kind < 15) p.last_at = -1;
+    else if (kind < 25) begin
+      p.length = 1 + rng.below(LAST_SYM);
+      p.last_at = -1;
+    end else if (kind < 32) begin
+      p.abort_at = rng.below(SECTOR_SYMS);
+      p.abort_with_symbol = rng.chance(50);
+    end else if (kind < 35) begin
+      p.length = 1;
+      p.last_at = 0;
+    end
+    send(p);
+    cycles(rng.below(5000));
+    case (rng.below(20))
+      0: reset_for(1 + rng.below(3));
+      1: reg_write(RA_CTRL, 0);
+      2, 3: reg_write(RA_CTRL, 1);
+      4: set_cfg(rng.range(0, 6), rng.below(4));
+      5: reg_write(RA_TRIAL + 8'(4 * rng.below(8)), rng.below(64) | (rng.below(2) << 8));
+      6: reg_write(RA_TRIAL_COUNT, rng.below(16));
+      7: default_table();
+      8: sink.mode = ready_e'(rng.below(3));
+      default: ;
+    endcase
+    if (rng.chance(5)) wait_drained();
+  end
+  reg_write(RA_CTRL, 1);
+  sink.mode = READY_ALWAYS;
+endtask
+
 task automatic test_rt1();
   tcr_retry_play p;
   // trial 0 provisional, reopened, plain 32 accepted in the second pass
@@ -841,6 +892,7 @@ task automatic run_test();
     "rt4": test_rt4();
     "rt5": test_rt5();
     "table_range": test_table_range();
+    "mix": test_mix(40);
     "window": test_window();
     "erasures_40": test_erasures_40();
     "pad_check": test_pad_check();
