@@ -80,9 +80,20 @@
     logic [63:0] held_tdata;
     logic [46:0] held_status;
     longint protocol_last_cycle = -1;
-    longint retry_trials_sum;
-    longint retry_failed_sum;
-    longint retry_recovered_sum;
+
+    // Register expectations since the retry decoder's last reset
+    typedef struct {
+      longint captured;
+      longint delivered;
+      longint failed;
+      longint recovered;
+      longint dropped;
+      longint trials;
+      bit sticky_overrun;
+      bit sticky_protocol;
+    } retry_counts_t;
+
+    retry_counts_t retry_counts;
 
     // CHANNEL TAP CONTROL
     // The channel bench's tap monitor expects whole sectors. Where a test
@@ -205,6 +216,8 @@
           overrun = 1'b1;
           overrun_pending = 1'b1;
           sectors_dropped++;
+          retry_counts.dropped++;
+          retry_counts.sticky_overrun = 1'b1;
         end
       end
       capture.symbols[capture_count] = packed_symbol;
@@ -212,6 +225,7 @@
         capture.last_cycle = at;
         capture_busy = 1'b0;
         if (capture.has_slot) begin
+          retry_counts.captured++;
           captured.push_back(capture);
           predict_retry(capture);
         end else $display("cycle %0d: tap seq %0d complete, dropped for lack of a slot", at, capture.seq);
@@ -322,9 +336,10 @@
       retry_data.push_back(retry_packet);
       if (retry_mismatches > 4) fail($sformatf("retry seq %0d: %0d bytes differ from the model", entry.seq, retry_mismatches));
       if (retry_head.seq >= 0) begin
-        retry_trials_sum += longint'(retry_head.trials);
-        retry_failed_sum += longint'(retry_head.fail);
-        retry_recovered_sum += longint'(retry_head.recovered);
+        retry_counts.delivered++;
+        retry_counts.trials += longint'(retry_head.trials);
+        retry_counts.failed += longint'(retry_head.fail);
+        retry_counts.recovered += longint'(retry_head.recovered);
       end
       $display("cycle %0d: retry seq %0d delivered, first beat %0d, fail %0d, trials %0d, %s", at, entry.seq,
                entry.first_cycle, entry.fail, retry_sts_trials,
@@ -348,6 +363,8 @@
         capture_busy = 1'b0;
         slots_held = 0;
         overrun_pending = 1'b0;
+        retry_counts = '{default: 0};
+        retry_expected.delete();
         retry_in_packet = 1'b0;
         retry_hold = 1'b0;
         if (retry_tvalid !== 1'b0 || retry_pready !== 1'b0 || retry_evt_protocol !== 1'b0 || retry_evt_overrun !== 1'b0)
@@ -361,6 +378,7 @@
       if (tap_valid === 1'b1) capture_symbol(at, protocol, overrun);
       if (protocol) begin
         protocol_expected++;
+        retry_counts.sticky_protocol = 1'b1;
         protocol_last_cycle = at;
       end
       if (retry_evt_protocol === 1'b1) protocol_seen++;
@@ -419,13 +437,14 @@
       step = "retry decoder final checks";
       retry_drain();
       if (capture_busy) $display("tap sector seq %0d left open in capture after %0d symbols", capture.seq, capture_count);
-      retry_check(tcr_retry_pkg::RA_CNT_CAPTURED, 32'(captured.size()), "CNT_CAPTURED");
-      retry_check(tcr_retry_pkg::RA_CNT_DELIVERED, 32'(retry_delivered.size()), "CNT_DELIVERED");
-      retry_check(tcr_retry_pkg::RA_CNT_FAILED, 32'(retry_failed_sum), "CNT_FAILED");
-      retry_check(tcr_retry_pkg::RA_CNT_RECOVERED, 32'(retry_recovered_sum), "CNT_RECOVERED");
-      retry_check(tcr_retry_pkg::RA_CNT_DROPPED, 32'(sectors_dropped), "CNT_DROPPED");
-      retry_check(tcr_retry_pkg::RA_CNT_TRIALS, 32'(retry_trials_sum), "CNT_TRIALS");
-      retry_check(tcr_retry_pkg::RA_EVT_STICKY, {30'h0, protocol_expected != 0, sectors_dropped != 0}, "EVT_STICKY");
+      retry_check(tcr_retry_pkg::RA_CNT_CAPTURED, 32'(retry_counts.captured), "CNT_CAPTURED");
+      retry_check(tcr_retry_pkg::RA_CNT_DELIVERED, 32'(retry_counts.delivered), "CNT_DELIVERED");
+      retry_check(tcr_retry_pkg::RA_CNT_FAILED, 32'(retry_counts.failed), "CNT_FAILED");
+      retry_check(tcr_retry_pkg::RA_CNT_RECOVERED, 32'(retry_counts.recovered), "CNT_RECOVERED");
+      retry_check(tcr_retry_pkg::RA_CNT_DROPPED, 32'(retry_counts.dropped), "CNT_DROPPED");
+      retry_check(tcr_retry_pkg::RA_CNT_TRIALS, 32'(retry_counts.trials), "CNT_TRIALS");
+      retry_check(tcr_retry_pkg::RA_EVT_STICKY, {30'h0, retry_counts.sticky_protocol, retry_counts.sticky_overrun},
+                  "EVT_STICKY");
       retry_check(tcr_retry_pkg::RA_STATUS, 32'h0, "STATUS");
       $display("retry decoder: %0d sectors completed in a slot, %0d delivered, %0d protocol errors, %0d fragments and %0d overruns dropped",
                captured.size(), retry_delivered.size(), protocol_seen, fragments_dropped, overruns_seen);
@@ -896,6 +915,51 @@
       sys_final_checks();
     endtask
 
+    // TEST 8: RETRY DECODER RESET IN MID-SECTOR
+    // The channel keeps running. The rest of the sector carries no first
+    // symbol, so capture ignores it without a protocol error. An APB read
+    // starts in the first cycle after the reset and must complete without a
+    // wait state. The next sector is recovered with the table written again.
+    task automatic test_sys_retry_reset();
+      int seq;
+      logic [31:0] id;
+      bit error;
+      sys_start(60_000);
+      tap_enable(1'b1);
+
+      step = "retry reset in mid-sector";
+      lay_sectors(1);
+      write_pair_defect(laid[0]);
+      seq = seq_now();
+      fork
+        read_outcomes('{OUTCOME_FAIL});
+        begin
+          wait_tap_symbols(1500);
+          retry_reset_from = cycle + 2;
+          retry_reset_until = cycle + 2 + RESET_CYCLES;
+          wait_until_cycle(retry_reset_until);
+          retry_access(1'b0, tcr_retry_pkg::RA_ID, 32'h0, id, error);
+          if (error || id !== tcr_retry_pkg::RETRY_ID)
+            fail($sformatf("retry ID reads 0x%08x%s in the first cycle after reset", id, error ? " with pslverr" : ""));
+        end
+      join
+      retry_drain();
+      if (retry_index(seq) >= 0) fail($sformatf("%s: seq %0d delivered after the reset", step, seq));
+      if (protocol_seen != 0) fail($sformatf("%s: %0d protocol errors", step, protocol_seen));
+      retry_configure(SYS_MARGIN, SYS_WINDOW, SYS_COUNT, SYS_TABLE_K, SYS_TABLE_SUSPECT);
+
+      step = "retry read after the reset";
+      lay_sectors(1);
+      write_pair_defect(laid[0]);
+      seq = seq_now();
+      read_outcomes('{OUTCOME_FAIL});
+      retry_drain();
+      expect_recovered(seq, step);
+
+      tap_enable(1'b0);
+      sys_final_checks();
+    endtask
+
     task automatic run_sys_test(output bit found);
       found = 1'b1;
       case (test_name)
@@ -906,6 +970,7 @@
         "sys_channel_reset": test_sys_channel_reset();
         "sys_fragment_slot": test_sys_fragment_slot();
         "sys_low_snr": test_sys_low_snr();
+        "sys_retry_reset": test_sys_retry_reset();
         default: found = 1'b0;
       endcase
     endtask
