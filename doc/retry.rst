@@ -203,7 +203,11 @@ cycle.
    without it (last missing) are protocol errors that drop the sector and make
    capture idle.
 
-A first symbol that also carries ``s_sym_last`` is a protocol error by rule 5.
+A first symbol that also carries ``s_sym_last`` is a protocol error by rule 5
+if it starts a sector, and is ignored without an event if ``CTRL.enable`` is
+clear. With both slots busy it gives ``evt_overrun`` and ``evt_protocol`` in
+the same cycle. An abort in the cycle of a first symbol drops the old sector,
+and the first symbol starts the new one.
 A protocol error pulses ``evt_protocol`` in the cycle of the offending symbol
 and sets ``EVT_STICKY.protocol``. The rules hold for every sector, also for one
 that holds no slot.
@@ -218,7 +222,9 @@ flops. Check symbols are not stored.
   numbered one if both are free. A slot is busy from that cycle through the
   cycle in which the ``tlast`` beat of its sector is accepted, or through the
   cycle of the sector's drop. A slot freed in the cycle of a first symbol is
-  still busy in that cycle.
+  still busy in that cycle. This holds for the slot of a fragment that a
+  first symbol drops too, so the new sector takes the other slot, or is
+  dropped with an overrun if that one is busy.
 - If both slots are busy at a first symbol, the sector is dropped whole.
   ``evt_overrun`` pulses in the cycle of its first symbol and ``CNT_DROPPED``
   counts it. The next sector that takes a slot carries the overrun flag, and
@@ -521,7 +527,8 @@ update's amount, so no event is lost.
 
 ``EVT_STICKY`` bits are set at the edge that ends the event pulse. A W1C write
 that completes in the cycle of a new event leaves the bit set. ``STATUS``
-shows the state in the cycle of the read access.
+shows the state in the cycle of the read access, and a slot is busy in it
+from the cycle of its first symbol. ``prdata`` is 0 outside a read access.
 
 Default table
 ~~~~~~~~~~~~~
