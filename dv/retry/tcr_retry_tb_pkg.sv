@@ -510,6 +510,8 @@ package tcr_retry_tb_pkg;
         end
         do_write = s.pwrite;
       end
+      if (!(s.psel && s.penable && !s.pwrite) && s.prdata != 0)
+        fail($sformatf("prdata 0x%08h outside a read access", s.prdata));
 
       // OUTPUT
       if (s.tvalid) begin
@@ -703,6 +705,7 @@ package tcr_retry_tb_pkg;
     int last_at = LAST_SYM;  // symbol with s_sym_last, -1 for none
     int abort_at = -1;  // play stops with an abort at this symbol
     bit abort_with_symbol;
+    bit abort_on_first;  // abort of the sector before, with symbol 0
     pace_e pace = PACE_DENSE;
     longint start_cycle = -1;  // first symbol in this cycle, if not before
     int gap_before;  // idle cycles before the first symbol otherwise
@@ -794,7 +797,7 @@ package tcr_retry_tb_pkg;
         vif.s_sym_cand <= sym[14];
         vif.s_sym_first <= i == item.first_at;
         vif.s_sym_last <= i == item.last_at;
-        vif.s_sym_abort <= i == item.abort_at;
+        vif.s_sym_abort <= i == item.abort_at || (i == 0 && item.abort_on_first);
         vif.s_sym_seq <= SEQ_W'(item.seq);
         vif.s_sym_cap <= CAP_W'(item.cap);
         vif.source <= item.source;

@@ -557,6 +557,16 @@ task automatic test_abort();
   p.abort_at = LAST_SYM;
   p.abort_with_symbol = 1'b1;
   send(p);
+  // with the first symbol of the next sector, which takes the other slot
+  p = play_of(build_easy(seed * 10 + 10));
+  p.length = 1200;
+  p.last_at = -1;
+  send(p);
+  p = play_of(build_easy(seed * 10 + 11));
+  p.abort_on_first = 1'b1;
+  expect_outcome(p, 1'b0);
+  send(p);
+  wait_drained();
   // in idle
   p = play_of(build_easy(seed * 10 + 8));
   p.abort_at = 0;
@@ -597,6 +607,32 @@ task automatic test_overrun();
   p.abort_at = 300;
   send(p);
   send(play_of(build_easy(seed * 10 + 11)));  // overrun_before
+  wait_drained();
+
+  // A first symbol with last drops the fragment in the other slot, and with
+  // both slots busy in that cycle it gives both events. The next sector takes
+  // the fragment's slot and the overrun flag.
+  sink.mode = READY_NEVER;
+  send(play_of(build_easy(seed * 10 + 12)));
+  p = play_of(build_easy(seed * 10 + 13));
+  p.length = 2000;
+  p.last_at = -1;
+  send(p);
+  p = play_of(build_easy(seed * 10 + 14));
+  p.length = 1;
+  p.last_at = 0;
+  send(p);
+  wait_played();
+  p = play_of(build_easy(seed * 10 + 15));
+  p.start_cycle = bus.cycle + 5;
+  send(p);
+  wait_played();
+  cycles(2000);
+  sink.mode = READY_ALWAYS;
+  wait_drained();
+  p = play_of(build_easy(seed * 10 + 16));
+  expect_outcome(p, 1'b0);
+  send(p);
 endtask
 
 task automatic test_backpressure();
