@@ -89,13 +89,19 @@ module tcr_retry_sched_tb;
     $display("ERROR cycle %0d: %s", cycle, msg);
   endfunction
 
+  // BASE TABLE
+  // The cases below were worked out by hand against this table, so it is
+  // fixed here rather than taken from the register reset values.
+  localparam int BASE_K[TABLE_ENTRIES] = '{36, 36, 30, 30, 24, 20, 0, 0};
+  localparam bit BASE_SUSPECT[TABLE_ENTRIES] = '{0, 1, 0, 1, 0, 1, 0, 0};
+
   function automatic void default_config(ref scenario_t s);
-    s.margin = MARGIN_DEFAULT;
-    s.window = WINDOW_DEFAULT;
-    s.count  = COUNT_DEFAULT;
+    s.margin = 4;
+    s.window = 1;
+    s.count  = 6;
     for (int i = 0; i < TABLE_ENTRIES; i++) begin
-      s.k[i] = K_DEFAULT[i];
-      s.suspect[i] = SUSPECT_DEFAULT[i];
+      s.k[i] = BASE_K[i];
+      s.suspect[i] = BASE_SUSPECT[i];
     end
   endfunction
 
