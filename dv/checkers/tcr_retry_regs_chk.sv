@@ -66,15 +66,21 @@ module tcr_retry_regs_chk
     logic [  APB_DATA_W:0] sum;
     logic [APB_DATA_W-1:0] saturated;
 
+    logic [APB_DATA_W-1:0] saturated_q;
+
     assign sum = {1'b0, counter[c]} + {1'b0, amount[c]};
     assign saturated = sum[APB_DATA_W] ? '1 : sum[APB_DATA_W-1:0];
+
+    // Registered here, because Verilator samples $past of this generate-local
+    // net after the clock edge.
+    always_ff @(posedge clk) saturated_q <= saturated;
 
     a_update_wins :
     assert property (rst_n && bump[c] && clear[c] |=> counter[c] == $past(amount[c]))
     else $error("counter %0d lost an update in the cycle of its clear", c);
 
     a_update :
-    assert property (rst_n && bump[c] && !clear[c] |=> counter[c] == $past(saturated))
+    assert property (rst_n && bump[c] && !clear[c] |=> counter[c] == saturated_q)
     else $error("counter %0d update wrong or not saturated", c);
 
     a_clear :
