@@ -1041,7 +1041,8 @@ The tap has no ready. It carries every sector whose mark is found, also one
 that the RS decoder drops with an overrun. It is driven only while
 ``TAP_CTRL.enable`` is set: every tap output in cycle n + 1 is 0 unless the
 bit is set in cycle n. A write to the bit completes in its access cycle, so it
-acts from the second cycle after that. Turning the tap on or off in mid-sector
+acts from the second cycle after that. Every tap output is 0 in every reset
+cycle, the first included. Turning the tap on or off in mid-sector
 gives a listener a partial sector, which the retry decoder drops as a protocol
 error or ignores until the next first symbol.
 

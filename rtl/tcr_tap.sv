@@ -54,29 +54,50 @@ module tcr_tap
 
   // TAP REGISTER
   // Every output is cleared while the enable is off, so the tap does not
-  // toggle when nothing listens.
+  // toggle when nothing listens. The outputs are also gated by the reset,
+  // so no symbol is offered in the first cycle of a reset.
+  logic                   tap_valid_q;
+  logic [      SYM_W-1:0] tap_value_q;
+  logic [      REL_W-1:0] tap_score_q;
+  logic                   tap_cand_q;
+  logic                   tap_first_q;
+  logic                   tap_last_q;
+  logic                   tap_abort_q;
+  logic [      SEQ_W-1:0] tap_seq_q;
+  logic [ERASE_CNT_W-1:0] tap_cap_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n || !cfg.tap_enable) begin
-      tap_valid <= 1'b0;
-      tap_value <= '0;
-      tap_score <= '0;
-      tap_cand  <= 1'b0;
-      tap_first <= 1'b0;
-      tap_last  <= 1'b0;
-      tap_abort <= 1'b0;
-      tap_seq   <= '0;
-      tap_cap   <= '0;
+      tap_valid_q <= 1'b0;
+      tap_value_q <= '0;
+      tap_score_q <= '0;
+      tap_cand_q  <= 1'b0;
+      tap_first_q <= 1'b0;
+      tap_last_q  <= 1'b0;
+      tap_abort_q <= 1'b0;
+      tap_seq_q   <= '0;
+      tap_cap_q   <= '0;
     end else begin
-      tap_valid <= in.sym_valid;
-      tap_value <= in.sym_valid ? in.sym_value : '0;
-      tap_score <= in.sym_valid ? in.sym_score : '0;
-      tap_cand  <= in.sym_valid && in.sym_cand;
-      tap_first <= sym_first;
-      tap_last  <= in.sym_valid && in.sym_index == SYM_IDX_W'(SECTOR_SYMS - 1);
-      tap_abort <= in.sector_abort;
-      tap_seq   <= sym_first ? mark_seq : sector_seq;
-      tap_cap   <= sym_first ? mark_cap : sector_cap;
+      tap_valid_q <= in.sym_valid;
+      tap_value_q <= in.sym_valid ? in.sym_value : '0;
+      tap_score_q <= in.sym_valid ? in.sym_score : '0;
+      tap_cand_q  <= in.sym_valid && in.sym_cand;
+      tap_first_q <= sym_first;
+      tap_last_q  <= in.sym_valid && in.sym_index == SYM_IDX_W'(SECTOR_SYMS - 1);
+      tap_abort_q <= in.sector_abort;
+      tap_seq_q   <= sym_first ? mark_seq : sector_seq;
+      tap_cap_q   <= sym_first ? mark_cap : sector_cap;
     end
   end
+
+  assign tap_valid = tap_valid_q & rst_n;
+  assign tap_value = rst_n ? tap_value_q : '0;
+  assign tap_score = rst_n ? tap_score_q : '0;
+  assign tap_cand  = tap_cand_q & rst_n;
+  assign tap_first = tap_first_q & rst_n;
+  assign tap_last  = tap_last_q & rst_n;
+  assign tap_abort = tap_abort_q & rst_n;
+  assign tap_seq   = rst_n ? tap_seq_q : '0;
+  assign tap_cap   = rst_n ? tap_cap_q : '0;
 
 endmodule

@@ -34,6 +34,10 @@ module tcr_tap_chk
   assert property (!tap_enable || !rst_n |=> outputs == '0)
   else $error("tap output with the enable clear or in reset");
 
+  a_reset :
+  assert property (!rst_n |-> outputs == '0)
+  else $error("tap output in a reset cycle");
+
   a_copy :
   assert property (disable iff (!rst_n) tap_enable |=> tap_valid == $past(
       sym_valid
