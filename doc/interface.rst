@@ -1044,7 +1044,9 @@ bit is set in cycle n. A write to the bit completes in its access cycle, so it
 acts from the second cycle after that. Every tap output is 0 in every reset
 cycle, the first included. Turning the tap on or off in mid-sector
 gives a listener a partial sector, which the retry decoder drops as a protocol
-error or ignores until the next first symbol.
+error or ignores until the next first symbol. A reset of the channel in
+mid-sector gives no ``tap_abort`` either, so the listener sees the sector stop
+before its last symbol.
 
 Registers
 ---------
