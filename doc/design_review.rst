@@ -220,3 +220,70 @@ covers the case, or says plainly that nothing covers it yet.
        before the mark's last bit at the four preamble phases, with up to six
        level errors, and requires the minimum to be exactly four (six in the
        NRZ forms)
+
+Retry decoder
+-------------
+
+The retry decoder's plan was reviewed once before its RTL by a reviewer who
+had the requirements, the plan and the read channel's released
+specification. The RT rows below are part of doc/retry.rst. The tests named
+are lines of dv/retry_tests.list (``-b retry``) and dv/sys_tests.list
+(``-b sys``), and the retry model's self-test runs in ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RT1
+     - 45 candidates in an interleave and one error outside the 40 erased.
+       Trial 0 repeats the channel's miscorrection, the CRC fails and the
+       decode ends, although a trial with fewer erasures would correct it
+     - high
+     - Trial 0 acceptance below the margin is provisional. On a CRC mismatch
+       provisional interleaves are reopened, their corrections removed, and
+       their table trials run under the margin, with a second CRC check
+     - ``rt1`` (recovered after the reopen, and a variant where the reopen
+       fails and the sector is flagged), the model self-test
+   * - RT2
+     - Suspects in the first trial push a real error out of the erasure set
+       of an interleave that the channel corrects, so the retry decoder fails
+       a sector the channel delivers
+     - high
+     - Trial 0 is a plain trial fixed in hardware and runs only in the first
+       iteration
+     - ``rt2``, ``sys_corrected_b2b`` (every sector the channel corrects
+       leaves the retry decoder equal), the model self-test against the
+       channel decode on read sectors
+   * - RT3
+     - Twenty clean suspects placed first crowd out the rank entries that
+       hold an interleave's errors, so every suspect trial fails
+     - medium
+     - A bit per table entry selects a suspect trial, other entries use the
+       rank list alone
+     - ``rt3`` (recovered by the plain entry of a mixed table)
+   * - RT4
+     - The channel erased only 20 of 40 candidates (cap 20), trial 0 erases
+       all 40 and miscorrects
+     - medium
+     - The tap carries the cap taken at the mark, trial 0 uses
+       k = min(candidates, cap)
+     - ``rt4``, ``sys_cap_below_40``
+   * - RT5
+     - A channel reset or a tap disable in mid-sector makes capture count the
+       next sector from the fragment's count, so it is lost too
+     - medium
+     - First flag on symbol 0, capture waits for it after reset and after
+       every sector end or drop, and a first flag in mid-sector drops the
+       fragment and starts the new sector
+     - ``rt5``, ``protocol``, ``sys_channel_reset``, ``sys_tap_toggle``
+   * - RT6
+     - A writable first table entry other than CAND breaks the reproduction
+       of the channel's decode
+     - low
+     - Trial 0 is fixed in hardware, the table holds only the further trials
+     - ``rt2`` with a table that starts with a plain k = 0 entry
