@@ -4,7 +4,8 @@ Design review findings
 The plan was reviewed before any RTL by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 faults they could show. A second reading of the plan and the requirements
-added the S cases, and the review of the sync mark change the SY cases. Each
+added the S cases, the review of the sync mark change the SY cases, and the
+review of the timing loop hold the TL cases. Each
 fix below is part of the architecture and of doc/interface.rst. The last
 column names the top-level test (``+TEST=`` name in dv/tests.list) or run that
 covers the case, or says plainly that nothing covers it yet.
@@ -220,3 +221,30 @@ covers the case, or says plainly that nothing covers it yet.
        before the mark's last bit at the four preamble phases, with up to six
        level errors, and requires the minimum to be exactly four (six in the
        NRZ forms)
+   * - TL1
+     - The first hold plan zeroed only ΔI on held words. A burst's biased
+       tracking errors then still reach the phase through P (about 7e-4 bit
+       per word), so a burst of 10 LSB longer than about 20 blocks slips the
+       rest of the field by whole bits, and in about one slip in eight the
+       failure is flagged a clock away from L. The plan's own checks allowed
+       a clock either way and could not see it
+     - medium
+     - A held word applies P at a quarter (shift kp_trk + 2) and no ΔI, so
+       the phase is still corrected when a large phase error itself holds
+       every word, and no bound on the coast is needed. The proposed P = 0
+       would coast without correction. No slip in the twin for bursts of up
+       to 30 blocks, and bursts of 60 and 100 blocks can still slip (README
+       known issues)
+     - ``fail_noise_burst`` seeds 1 to 8 and the twin's burst read in
+       ``make model-test``, both with the received symbols after the burst
+       compared with the written ones at zero shift
+   * - TL2
+     - The plan required the BER and sync figures to stay or improve with no
+       tolerance, while its own middle-of-field rate rose by 1% within the
+       noise, and it compared 1,000 preambles, whose 998 hits cannot show the
+       99.5% target
+     - low
+     - The comparison runs on the full 2,000 preambles with the same seeds,
+       and the design's BER is judged against target 3 and the spread of its
+       error count
+     - ``make sync-target``, ``make ber-rtl``
