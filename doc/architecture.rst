@@ -125,6 +125,49 @@ loop coasts meanwhile on the acquired frequency (error rms 111 ppm, up to
 the middle of the field. With the timing loop frozen on the bit centres the
 excess disappears (8.4e-4 against 9.0e-4).
 
+Closing the coast within the loop's delays does not remove the excess. We
+ran ``make sync-target`` with 1,000 preambles at 24.21 dB on trial versions of
+the twin. With acquisition running on to the preamble's end and tracking
+taking over at once, the phase error at the mark fell to 0.026 bit rms, but
+the first 256 data bits were decided at 1.65e-3 against 1.54e-3. Starting
+tracking at the qualification word as well gave 1.63e-3. Tracking at its
+gains needs longer than 256 bits to remove the frequency error that
+acquisition leaves, and doubled gains for the first tracking words gained
+little (1.51e-3) while larger steps unsettled the middle of the field.
+
+Timing loop hold
+----------------
+
+A noise burst or a media defect in a data field makes the detector's
+decisions wrong, and the tracking detector's error is then biased rather than
+merely noisy. In ``fail_noise_burst`` (10 ADC LSB over twelve EDC blocks) the
+integrator left the tracking loop's pull-in range during the burst, and the
+loop slipped on to about -3,000 ppm by the end of the field. The burst sector
+ended 8 to 10 clocks off its last channel bit, and the next back-to-back
+sector, which acquires the phase alone, failed or found no mark.
+
+The loop therefore holds every tracking word whose residual, the sum of
+|z_k - ẑ_k| over the word, reaches 64. The equalizer forms these error terms
+for its own loops already, and the result travels with the tracking error as
+one flag, so no loop delay moves. A held word leaves the integrator alone and
+moves the phase at a quarter of the tracking gain. The limit is a mean error
+of 8 LSB per bit, a quarter of the target's level spacing, and at the SNR of
+BER 1e-3 it holds about 2% of the tracking words (``make sync-target``). The
+tracking error itself cannot tell a burst from ordinary noise, because its
+spread in a burst overlaps the spread at that SNR.
+
+The proportional term of a held word is the part we had to choose. With the
+full term the burst's biased errors walk the phase, and bursts of twelve
+blocks often slipped the rest of the field by a bit, which can move the
+point at which the sector's failure is flagged. Without it the loop coasts on
+its integrator, and a phase error large enough to hold every word would never
+be corrected. A quarter of the term keeps the loop correcting in that case
+and kept bursts of up to 30 blocks from slipping in the twin. Longer bursts
+can still slip (README known issues).
+
+Saving the integrator at each mark and restoring it for the next sector was
+considered as well. It leaves the burst sector's own slip.
+
 Zone snapshot
 -------------
 

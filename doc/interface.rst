@@ -517,6 +517,18 @@ which is applied in ADC word A(w + 20) + 9, unless a sector starts in words
 w + 1 to w + 20. The loop thus holds from every sector start until its own
 acquisition.
 
+The same word gives the residual
+
+   r_w = Σ_(i=0..7) |z_k - ẑ_k|,  k = 8w + i
+
+A word with r_w ≥ ``TRACK_HOLD`` (64) is held, because its decisions do not
+fit its samples, as in a noise burst or a media defect. A held word's error is
+applied with ΔI = 0 and P = ⌊e_w·2^12 / 2^(kp + 2)⌋, kp being ``kp_trk``
+(zero if ``kp_trk`` is zero). The integrator then keeps its frequency through
+a defect, so the next sector starts from it, and the phase follows at a
+quarter of the gain. Drops and frozen words apply to a held word's error as to
+any other.
+
 Freeze
 ^^^^^^
 

@@ -161,7 +161,9 @@ first-beat cycle. Slot ownership is decided at the port-visible
 ``make model-test`` runs the writer self-test, the twin self-test on every zone
 case file (single and back-to-back sectors, a zone switch, symbol errors,
 aborts at the exact boundary, an invalid zone, a dropped sector, mark errors, a
-reset and a decision error on a block's last bit), and the RS check.
+reset and a decision error on a block's last bit), its closed-loop reads (rate
+offsets, a frozen loop and a noise burst in the first of two sectors), and the
+RS check.
 
 Timing and equalizer loops
 --------------------------
@@ -169,7 +171,8 @@ Timing and equalizer loops
 The twin follows the timing loop one ADC word at a time: the step from the
 integrator two words back and the word's proportional term, the kick and the
 clamps, the 2T detection, the zero-phase jump, Mueller-Muller acquisition on
-the two-sample values, and tracking on the equalized samples and decisions. It
+the two-sample values, and tracking on the equalized samples and decisions,
+with the integrator held on words whose residual reaches ``TRACK_HOLD``. It
 takes the freeze bits as written over APB, the equalizer's in the last-tap
 cycle of each word's last bit. The equalizer keeps its
 accumulators and updates each word from the result of the word 20 words back.

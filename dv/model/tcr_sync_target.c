@@ -137,6 +137,9 @@ typedef struct {
     int ready_seen;
     int64_t next;
     int64_t first_ready; /* read bit, -1 until seen */
+    int64_t next_word;   /* next word for the tracking counts */
+    int track_words;
+    int held_words;      /* tracking words whose delta I is held */
 
     /* read-bit order, for the mark distance at every window end */
     unsigned char level[LOG_BITS];
@@ -191,6 +194,20 @@ static void log_decisions(const twin_read_t *read, decision_log_t *log, const ge
             log->ready_errors += wrong;
             log->ready_seen++;
         }
+    }
+}
+
+/* Tracking words and those of them whose residual holds the integrator. */
+static void count_held(const twin_read_t *read, decision_log_t *log)
+{
+    for (; log->next_word < read->det_word; log->next_word++) {
+        int64_t w = log->next_word;
+        int slot = (int)(w & (TWIN_WORD_RING - 1));
+        const twin_span_t *span = &read->span[0];
+        if (w < 0 || read->result_word[slot] != w || span->track < 0 || w < span->track)
+            continue;
+        log->track_words++;
+        log->held_words += read->result_residual[slot] >= TWIN_TRACK_HOLD;
     }
 }
 
@@ -514,6 +531,7 @@ static outcome_t read_preamble(int index, int base_seed, double snr, const tcr_f
             note_applied(read, omega);
         step(0, 0, 0);
         log_decisions(read, log, &g);
+        count_held(read, log);
         if (read->loop.acq_state != acq_state) {
             if (read->loop.acq_state == ACQ_RUN && out.acq_first < 0)
                 out.acq_first = read->loop.next_bit;
@@ -610,8 +628,14 @@ typedef struct {
     long long seen[PROFILE_BITS];
     long long middle_errors;
     long long middle_seen;
+    long long steady_errors; /* middle window of the reads that did not slip in it */
+    long long steady_seen;
+    int slipped;
+    int slipped_read[8];
     long long ready_errors;
     long long ready_seen;
+    long long track_words;
+    long long held_words;
     spread_t phase[2];
     spread_t ppm[2];
     spread_t gain[2];
@@ -631,8 +655,18 @@ static void profile_add(profile_t *p, const decision_log_t *log, const outcome_t
         }
     p->middle_errors += log->middle_errors;
     p->middle_seen += log->middle_seen;
+    if (out->at_middle && log->middle_seen == MIDDLE_BITS && 10 * log->middle_errors < log->middle_seen) {
+        p->steady_errors += log->middle_errors;
+        p->steady_seen += log->middle_seen;
+    } else if (out->at_middle || log->middle_seen) {
+        if (p->slipped < 8)
+            p->slipped_read[p->slipped] = out->seed;
+        p->slipped++;
+    }
     p->ready_errors += log->ready_errors;
     p->ready_seen += log->ready_seen;
+    p->track_words += log->track_words;
+    p->held_words += log->held_words;
     for (int m = 0; m < 2; m++) {
         if (m == 1 && out->kind == HIT)
             continue;
@@ -683,6 +717,12 @@ static void profile_print(const profile_t *p)
            ratio(p->ready_errors, p->ready_seen));
     printf("  field bits %d to %d, every %dth preamble: %lld decisions, rate %.2e\n", MIDDLE_FIRST,
            MIDDLE_FIRST + MIDDLE_BITS - 1, MIDDLE_EVERY, p->middle_seen, ratio(p->middle_errors, p->middle_seen));
+    printf("  of these, reads whose loop slipped in the window: %d", p->slipped);
+    for (int i = 0; i < p->slipped && i < 8; i++)
+        printf("%s%d", i ? ", seed " : " (seed ", p->slipped_read[i]);
+    printf("%s; the others' rate %.2e\n", p->slipped ? ")" : "", ratio(p->steady_errors, p->steady_seen));
+    printf("  tracking words with residual %d or more, integrator held: %lld of %lld (%.2f%%)\n", TWIN_TRACK_HOLD,
+           p->held_words, p->track_words, 100.0 * ratio(p->held_words, p->track_words));
 
     printf("\nloops as the mark's last bit is decided:         mean       rms    lowest   highest  rms missed\n");
     spread_print("timing phase error, bits", &p->phase[0], &p->phase[1]);

@@ -949,6 +949,7 @@ typedef struct {
     int sectors;
     int seed;
     int frozen;     /* timing loop frozen from the rise */
+    double burst;   /* noise in LSB over blocks 40 to 51 of sector 0, 0 for none */
 } loop_plan_t;
 
 #define PREDICTIONS 64
@@ -977,8 +978,19 @@ static int loop_output(const loop_plan_t *plan, double step_samples, int *beats)
         double last = tcr_chan_bit_sample(tcr_chan_sector_bit(s, 3) + decision_delay);
         long long estimate = ((long long)floor(last) + 4) >> 3;
         long long last_tap = tcr_twin_last_tap_cycle();
-        check(mismatches == 0 || (plan->snr != 0.0 && tcr_twin_fail()), "closed loop: bytes differing", mismatches, 0);
-        check(plan->snr != 0.0 || !tcr_twin_fail(), "closed loop: sts_fail", tcr_twin_fail(), 0);
+        int burst = plan->burst != 0.0 && s == 0;
+        check(mismatches == 0 || ((plan->snr != 0.0 || burst) && tcr_twin_fail()), "closed loop: bytes differing",
+              mismatches, 0);
+        if (burst) {
+            /* A slip of the loop would turn every symbol after the burst. The
+               equalizer's recovery can cost a few blocks right after it. */
+            int wrong = 0;
+            for (int p = 16 * 60; p < SYMBOLS; p++)
+                wrong += tcr_twin_received_symbol(p) != tcr_chan_disk_symbol(s, p);
+            check(tcr_twin_fail(), "closed loop: sts_fail of the burst sector", tcr_twin_fail(), 1);
+            check(wrong <= 16, "closed loop: symbols wrong after the burst", wrong, 0);
+        } else
+            check(plan->snr != 0.0 || !tcr_twin_fail(), "closed loop: sts_fail", tcr_twin_fail(), 0);
         check(tcr_twin_first_beat_cycle() == last_tap + LATENCY || tcr_twin_first_beat_cycle() == bench.last_tlast + 1,
               "closed loop: first beat from c(k_last)", tcr_twin_first_beat_cycle(), last_tap + LATENCY);
         if (plan->frozen) {
@@ -1023,6 +1035,8 @@ static void run_loop_read(const uint32_t *part, const loop_plan_t *plan)
         tcr_chan_add_sector(512, plan->seed * 16 + s);
     }
     tcr_chan_add_gap(200);
+    if (plan->burst != 0.0)
+        tcr_chan_add_burst(tcr_chan_sector_bit(0, 2) + 40 * 205, 12 * 205, plan->burst);
 
     /* Read bit k lies plan->offset bits after track bit k + 10 of the first
        preamble. A read that starts in the gap can see its 2T detection straddle
@@ -1091,6 +1105,7 @@ static int run_loop_suite(const uint32_t *part, const char *source)
         {.ppm = 0.0, .offset = 0.5, .sectors = 1, .seed = 33},
         {.ppm = 1000.0, .offset = 0.4, .snr = -1.0, .sectors = 2, .seed = 34},
         {.ppm = 0.0, .offset = 0.0, .sectors = 1, .seed = 35, .frozen = 1},
+        {.ppm = 0.0, .offset = 0.8, .sectors = 2, .seed = 36, .burst = 10.0},
     };
 
     memset(&bench, 0, sizeof bench);
@@ -1105,8 +1120,9 @@ static int run_loop_suite(const uint32_t *part, const char *source)
     apb(TCR_ZONE_VALID, 1);
     idle(100);
     for (size_t i = 0; i < sizeof plans / sizeof plans[0]; i++) {
-        printf("read %zu: %+.0f ppm, bit 0 %.1f bits off a centre%s%s\n", i, plans[i].ppm, plans[i].offset,
-               plans[i].snr < 0.0 ? ", design SNR" : "", plans[i].frozen ? ", timing loop frozen" : "");
+        printf("read %zu: %+.0f ppm, bit 0 %.1f bits off a centre%s%s%s\n", i, plans[i].ppm, plans[i].offset,
+               plans[i].snr < 0.0 ? ", design SNR" : "", plans[i].frozen ? ", timing loop frozen" : "",
+               plans[i].burst != 0.0 ? ", noise burst in sector 0" : "");
         run_loop_read(part, &plans[i]);
     }
     check(tcr_twin_debug_count(1) == 0, "twin internal errors", tcr_twin_debug_count(1), 0);

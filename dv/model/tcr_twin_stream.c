@@ -530,9 +530,16 @@ static void emit_word(twin_read_t *read, int64_t word, int64_t adc_word)
     int64_t source = word - TWIN_TRACK_WORDS;
     if (read->loop.on && source >= 0 && read->result_word[WORD(source)] == source) {
         twin_span_t *span = twin_stream_span(read, source);
-        if (span && span->track >= 0 && source >= span->track)
-            schedule(read->loop.tracking, adc_word + TWIN_TRACK_LATENCY, source, read->result_track[WORD(source)],
-                     read->loop.kp_trk, read->loop.ki_trk);
+        if (span && span->track >= 0 && source >= span->track) {
+            /* A word whose decisions do not fit its samples leaves the
+               integrator alone and moves the phase at a quarter of the gain. */
+            int held = read->result_residual[WORD(source)] >= TWIN_TRACK_HOLD;
+            int kp = read->loop.kp_trk;
+            if (held && kp)
+                kp += TWIN_TRACK_HOLD_SHIFT;
+            schedule(read->loop.tracking, adc_word + TWIN_TRACK_LATENCY, source, read->result_track[WORD(source)], kp,
+                     held ? 0 : read->loop.ki_trk);
+        }
     }
     read->next_word = word + 1;
 }
@@ -635,7 +642,8 @@ static int64_t expected_z(const twin_read_t *read, const int *resp, int64_t bit)
     return sum;
 }
 
-/* Gain, DC, LMS and tracking results of a word whose decisions are known. */
+/* Gain, DC, LMS, tracking and residual results of a word whose decisions are
+   known. */
 static void word_results(twin_read_t *read, int64_t word, int ready)
 {
     int slot = WORD(word);
@@ -643,6 +651,7 @@ static void word_results(twin_read_t *read, int64_t word, int ready)
     int64_t gain = 0;
     int64_t dc = 0;
     int64_t track = 0;
+    int64_t residual = 0;
     int lms[10] = {0};
 
     read->word_ready[slot] = (unsigned char)ready;
@@ -661,6 +670,7 @@ static void word_results(twin_read_t *read, int64_t word, int ready)
 
         gain += sign(hat) * error;
         dc += error;
+        residual += error < 0 ? -error : error;
         for (int t = 0; t < 10; t++)
             lms[t] += error_sign * sign(y_at(read, bit - t));
         track += z * previous_hat - previous_z * hat;
@@ -671,6 +681,7 @@ static void word_results(twin_read_t *read, int64_t word, int ready)
     read->result_gain[slot] = gain;
     read->result_dc[slot] = dc;
     read->result_track[slot] = track;
+    read->result_residual[slot] = residual;
     memcpy(read->result_lms[slot], lms, sizeof lms);
 }
 

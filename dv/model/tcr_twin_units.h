@@ -33,6 +33,8 @@
 #define TWIN_TRACK_WORDS 20     /* word w to A(w + 20) + 9 */
 #define TWIN_TRACK_LATENCY 9
 #define TWIN_TRACK_DELAY_MIN 24
+#define TWIN_TRACK_HOLD 64      /* residual from which a tracking word is held */
+#define TWIN_TRACK_HOLD_SHIFT 2 /* extra shift of a held word's P */
 #define TWIN_EQ_WORDS 20        /* result of word v - 20 updates word v */
 #define TWIN_DETECT_RUN 4       /* 2T-like words in a row */
 #define TWIN_LOOP_HORIZON 4     /* ADC words ahead whose steps are known */
@@ -208,6 +210,7 @@ typedef struct {
     int64_t result_dc[TWIN_WORD_RING];
     int result_lms[TWIN_WORD_RING][10];
     int64_t result_track[TWIN_WORD_RING];
+    int64_t result_residual[TWIN_WORD_RING];
     int64_t detect_checked; /* next word for 2T detection */
 
     twin_loop_t loop;
