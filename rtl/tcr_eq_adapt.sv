@@ -46,11 +46,13 @@ module tcr_eq_adapt
   localparam int unsigned EXPECT_W = RESP_W + 3;
   localparam int unsigned ERROR_W = EXPECT_W + 1;
   localparam int unsigned PRODUCT_W = EQ_W + EXPECT_W;
+  localparam int unsigned RESIDUAL_W = ERROR_W + $clog2(LANES);  // sum of eight error magnitudes
 
   typedef logic signed [EXPECT_W-1:0] expect_t;
   typedef logic signed [ERROR_W-1:0] error_t;
   typedef logic signed [ERROR_W:0] gain_t;
   typedef logic signed [PRODUCT_W-1:0] product_t;
+  typedef logic [ERROR_W-2:0] magnitude_t;
   typedef logic signed [1:0] sign_t;  // -1, 0 or +1
 
   function automatic sign_t sign_of(input logic signed [SAMPLE_W-1:0] value);
@@ -274,18 +276,19 @@ module tcr_eq_adapt
   end
 
   // STAGE B: ERRORS AND PHASE PRODUCTS
-  error_t                   error   [ LANES];
-  logic                     b_valid;
-  logic     [TED_TAG_W-1:0] b_tag;
-  logic                     b_ready;
-  logic                     b_lms;
-  logic                     b_track;
-  error_t                   b_error [ LANES];
-  sign_t                    b_sign  [ LANES];  // sign of each error
-  gain_t                    b_gain  [ LANES];  // error times the sign of its expected sample
-  sign_t                    b_ysign [Y_SPAN];
-  product_t                 b_late  [ LANES];  // z(k) times expected z(k-1)
-  product_t                 b_early [ LANES];  // z(k-1) times expected z(k)
+  error_t                     error   [ LANES];
+  logic                       b_valid;
+  logic       [TED_TAG_W-1:0] b_tag;
+  logic                       b_ready;
+  logic                       b_lms;
+  logic                       b_track;
+  error_t                     b_error [ LANES];
+  sign_t                      b_sign  [ LANES];  // sign of each error
+  magnitude_t                 b_size  [ LANES];  // magnitude of each error
+  gain_t                      b_gain  [ LANES];  // error times the sign of its expected sample
+  sign_t                      b_ysign [Y_SPAN];
+  product_t                   b_late  [ LANES];  // z(k) times expected z(k-1)
+  product_t                   b_early [ LANES];  // z(k-1) times expected z(k)
 
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
@@ -303,6 +306,7 @@ module tcr_eq_adapt
       for (int i = 0; i < LANES; i++) begin
         b_error[i] <= '0;
         b_sign[i]  <= '0;
+        b_size[i]  <= '0;
         b_gain[i]  <= '0;
         b_late[i]  <= '0;
         b_early[i] <= '0;
@@ -320,6 +324,7 @@ module tcr_eq_adapt
         for (int i = 0; i < LANES; i++) begin
           b_error[i] <= error[i];
           b_sign[i]  <= (error[i] > 0) ? sign_t'(1) : (error[i] < 0) ? sign_t'(-1) : '0;
+          b_size[i]  <= magnitude_t'((error[i] < 0) ? -error[i] : error[i]);
           if (a_expected[i+1] > 0) begin
             b_gain[i] <= gain_t'(error[i]);
           end else if (a_expected[i+1] < 0) begin
@@ -346,6 +351,7 @@ module tcr_eq_adapt
   } result_t;
 
   logic signed [TED_ERROR_W-1:0] track_sum;
+  logic        [ RESIDUAL_W-1:0] residual;
   result_t                       result;
   logic                          c_valid;
   result_t                       c_result;
@@ -365,6 +371,10 @@ module tcr_eq_adapt
     for (int i = 0; i < LANES; i++) begin
       result.gain = result.gain + EQ_LEVEL_SUM_W'(b_gain[i]);
     end
+    residual = '0;
+    for (int i = 0; i < LANES; i++) begin
+      residual = residual + RESIDUAL_W'(b_size[i]);
+    end
     for (int t = 0; t < EQ_TAPS; t++) begin
       lms_sum = '0;
       for (int i = 0; i < LANES; i++) begin
@@ -380,11 +390,13 @@ module tcr_eq_adapt
       c_result        <= '0;
       ted.error_valid <= 1'b0;
       ted.error       <= '0;
+      ted.error_hold  <= 1'b0;
     end else begin
       c_valid         <= b_valid;
       c_result        <= result;
       ted.error_valid <= b_valid && b_track && b_ready;
       ted.error       <= track_sum;
+      ted.error_hold  <= residual >= RESIDUAL_W'(TRACK_HOLD);
     end
   end
 

@@ -332,6 +332,7 @@ module tcr_itr
       .error_valid (ted.error_valid),
       .error_tag   (ted.error_tag),
       .error       (ted.error),
+      .error_hold  (ted.error_hold),
       .count_before(group_count_q),
       .jump_valid  (jump_valid),
       .jump        (jump),

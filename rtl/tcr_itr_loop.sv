@@ -24,6 +24,7 @@ module tcr_itr_loop
     input logic error_valid,
     input logic [TED_TAG_W-1:0] error_tag,
     input logic signed [TED_ERROR_W-1:0] error,
+    input logic error_hold,  // leave the integrator alone, a quarter of P
     // zero-phase jump
     input logic [LANE_COUNT_W-1:0] count_before,  // bits of the NCO's last group
     input logic jump_valid,
@@ -59,10 +60,12 @@ module tcr_itr_loop
   // never changes a result, because the step and the integrator are clamped to
   // a range narrower than that.
   function automatic logic signed [LOOP_PROP_W-1:0] to_prop(
-      input logic signed [TED_ERROR_W-1:0] value, input logic [LOOP_SHIFT_W-1:0] shift);
+      input logic signed [TED_ERROR_W-1:0] value, input logic [LOOP_SHIFT_W-1:0] shift,
+      input logic held);
     logic signed [TED_ERROR_W+PROP_SHIFT-1:0] shifted;
     if (shift == '0) return '0;
     shifted = ((TED_ERROR_W + PROP_SHIFT)'(value) <<< PROP_SHIFT) >>> shift;
+    if (held) shifted = shifted >>> TRACK_HOLD_SHIFT;
     if (shifted > (TED_ERROR_W + PROP_SHIFT)'(PROP_LIMIT)) return PROP_LIMIT;
     if (shifted < -(TED_ERROR_W + PROP_SHIFT)'(PROP_LIMIT)) return -PROP_LIMIT;
     return LOOP_PROP_W'(shifted);
@@ -81,10 +84,12 @@ module tcr_itr_loop
   // TRACKING ERRORS
   typedef struct packed {
     logic [TED_TAG_W-1:0]          tag;
+    logic                          hold;
     logic signed [TED_ERROR_W-1:0] error;
   } entry_t;
 
   entry_t                         fifo_q        [TRACK_QUEUE_DEPTH];
+  entry_t                         head;
   logic        [       PTR_W-1:0] head_q;
   logic        [       PTR_W-1:0] tail_q;
   logic        [         PTR_W:0] fill_q;
@@ -100,9 +105,10 @@ module tcr_itr_loop
   logic signed [ LOOP_PROP_W-1:0] track_prop_q;
   logic signed [LOOP_DELTA_W-1:0] track_delta_q;
 
+  assign head = fifo_q[head_q];
   assign due_word = out_word - WORD_IDX_W'(TRACK_LAG);
   assign due_tag = TED_TAG_W'(due_word);
-  assign pop = out_valid && !clear && fill_q != '0 && fifo_q[head_q].tag == due_tag;
+  assign pop = out_valid && !clear && fill_q != '0 && head.tag == due_tag;
 
   // An error whose word lies before the latest sector start is dropped, so the
   // loop holds from every sector start.
@@ -142,7 +148,7 @@ module tcr_itr_loop
 
   always_ff @(posedge clk) begin
     if (push) begin
-      fifo_q[tail_q] <= '{tag: error_tag, error: error};
+      fifo_q[tail_q] <= '{tag: error_tag, hold: error_hold, error: error};
     end
   end
 
@@ -153,8 +159,8 @@ module tcr_itr_loop
       track_delta_q <= '0;
     end else begin
       track_valid_q <= pop && !stale;
-      track_prop_q  <= (pop && !stale) ? to_prop(fifo_q[head_q].error, kp_track) : '0;
-      track_delta_q <= (pop && !stale) ? to_delta(fifo_q[head_q].error, ki_track) : '0;
+      track_prop_q  <= (pop && !stale) ? to_prop(head.error, kp_track, head.hold) : '0;
+      track_delta_q <= (pop && !stale && !head.hold) ? to_delta(head.error, ki_track) : '0;
     end
   end
 

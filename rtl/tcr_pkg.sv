@@ -189,6 +189,8 @@ package tcr_pkg;
   localparam int unsigned PATTERN_PHASE_W = 2;  // bit within the four-bit 2T period
   localparam logic [OMEGA_W-1:0] LOOP_STEP_MAX = OMEGA_W'(19_173_961);  // largest Q2.24 below 8/7
   localparam int unsigned TRACK_QUEUE_DEPTH = 16;  // tracking errors waiting for their word
+  localparam int unsigned TRACK_HOLD = 64;  // word residual from which a tracking error is held
+  localparam int unsigned TRACK_HOLD_SHIFT = 2;  // extra shift of a held error's P
   // The integrator window is omega plus or minus 1/2^LOOP_WINDOW_SHIFT of it,
   // which stays below 2^(LOOP_OFFSET_W - 2) at integrator scale because omega
   // is below 2. The two extra bits hold the sign and the sum of an offset and

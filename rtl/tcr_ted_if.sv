@@ -11,13 +11,14 @@ interface tcr_ted_if;
   logic                          error_valid;
   logic        [  TED_TAG_W-1:0] error_tag;
   logic signed [TED_ERROR_W-1:0] error;
+  logic                          error_hold;  // the word's residual reached TRACK_HOLD
 
   modport itr(
       output detect, detect_word,
-      input track_set, track_word, error_valid, error_tag, error
+      input track_set, track_word, error_valid, error_tag, error, error_hold
   );
   modport eq(
       input detect, detect_word,
-      output track_set, track_word, error_valid, error_tag, error
+      output track_set, track_word, error_valid, error_tag, error, error_hold
   );
 endinterface

@@ -46,7 +46,8 @@ module tcr_eq_chk
     input logic [ WORD_IDX_W-1:0]                track_word,
     input logic                                  error_valid,
     input logic [  TED_TAG_W-1:0]                error_tag,
-    input logic [TED_ERROR_W-1:0]                error
+    input logic [TED_ERROR_W-1:0]                error,
+    input logic                                  error_hold
 );
 
   localparam int unsigned LATENCY = 4;  // clocks from a word in to the same word out
@@ -226,7 +227,7 @@ module tcr_eq_chk
 
   a_error_known :
   assert property (@(posedge clk) disable iff (!rst_n) error_valid |-> !$isunknown(
-      {error_tag, error}
+      {error_tag, error, error_hold}
   ))
   else $error("tracking error unknown");
 
@@ -278,5 +279,6 @@ bind tcr_eq tcr_eq_chk u_eq_chk (
     .track_word        (ted.track_word),
     .error_valid       (ted.error_valid),
     .error_tag         (ted.error_tag),
-    .error             (ted.error)
+    .error             (ted.error),
+    .error_hold        (ted.error_hold)
 );

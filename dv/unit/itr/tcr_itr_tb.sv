@@ -110,6 +110,7 @@ module tcr_itr_tb;
     ted.error_valid   = 1'b0;
     ted.error_tag     = '0;
     ted.error         = '0;
+    ted.error_hold    = 1'b0;
   end
 
   always #5 clk = ~clk;

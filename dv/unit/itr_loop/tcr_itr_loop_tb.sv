@@ -41,6 +41,7 @@ module tcr_itr_loop_tb;
       .error_valid (1'b0),
       .error_tag   ('0),
       .error       ('0),
+      .error_hold  (1'b0),
       .count_before(4'(LANES)),
       .jump_valid  (1'b0),
       .jump        ('0),
