@@ -341,7 +341,12 @@ Tests
    * - fail_noise_burst
      - Noise of 10 ADC LSBs over twelve EDC blocks of the field
        (``+BURST_SIGMA`` and ``+BURST_BLOCKS`` change it). Every list fills
-       to 40 and the sector fails.
+       to 40 and the sector fails at L after its last channel bit. No more
+       than 16 of the received symbols from eight blocks after the burst on
+       may differ from the written ones, which a slip of the loop in the
+       burst would turn. The integrator is held on the burst's words, so the
+       next sector under the gate is delivered with its data, and
+       ``LOOP_FREQ`` equals the twin's at the end. Seeds 1 to 8.
    * - fail_b2b_full_rate
      - Four sectors under one gate with 64-bit gaps and ready high: failed,
        clean, failed, clean. No overrun, and the failed interleaves hold the
@@ -693,13 +698,6 @@ Limits
   only through its outcome (ties kept from the earliest, entries from the
   burst), and at 26 dB only that every list reaches the cap. The twin's
   self-test checks the rule against a second implementation.
-- fail_noise_burst fails with seed 3 (listed as known), and with seeds 4, 5
-  and 8 when run. The burst drives the timing loop's integrator to about
-  -3,000 ppm, the rest of the sector slips by about 64 bits and the next
-  sector under the gate fails or finds no mark. The design does what the
-  twin predicts, so the cause is the specified loop, which has no hold on
-  bad data and gives back-to-back sectors no frequency acquisition. Seed 1
-  keeps the loop within 10 ppm.
 - A random gap that breaks the MTR rule right after a field can turn the
   decisions of the field's last bits at 100 dB, which carry block 214's
   parity word. We saw a clean sector fail that block's check

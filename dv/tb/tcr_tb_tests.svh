@@ -1900,6 +1900,7 @@
     // is at the head of the queue.
     typedef struct {
       bit fail;
+      bit symbol_wrong[INTERLEAVES * RS_LENGTH];  // received symbol differs from the written one
       logic [INTERLEAVES-1:0] interleave_fail;
       int count[INTERLEAVES];
       int list[INTERLEAVES][ERASE_LIMIT];
@@ -1932,6 +1933,8 @@
         verdict_t verdict;
         wait_prediction(seq + i);
         verdict.fail = tcr_twin_fail() != 0;
+        for (int p = 0; p < INTERLEAVES * RS_LENGTH; p++)
+          verdict.symbol_wrong[p] = tcr_twin_received_symbol(p) != tcr_chan_disk_symbol(laid[i], p);
         for (int interleave = 0; interleave < INTERLEAVES; interleave++) begin
           verdict.interleave_fail[interleave] = tcr_twin_interleave_fail(interleave) != 0;
           verdict.count[interleave] = tcr_twin_erasure_count(interleave);
@@ -2093,6 +2096,7 @@
     // burst.
     task automatic test_fail_noise_burst();
       longint first;
+      int wrong = 0;
       real sigma = 10.0;
       int blocks = 12;
       bring_up();
@@ -2104,6 +2108,14 @@
       first = tcr_chan_sector_bit(laid[0], 2) + 40 * 205;
       tcr_chan_add_burst(first, blocks * 205, sigma);
       read_outcomes('{OUTCOME_FAIL, OUTCOME_PASS});
+      if (verdicts.size() != 2) return;
+
+      // A slip of the loop in the burst would turn every later symbol. The
+      // equalizer's recovery may cost a few blocks right after the burst.
+      for (int p = BLOCK_SYMBOLS * (48 + blocks); p < BLOCK_SYMBOLS * EDC_BLOCKS; p++) wrong += verdicts[0].symbol_wrong[p];
+      if (wrong > BLOCK_SYMBOLS)
+        fail($sformatf("%0d symbols read wrong from block %0d on, the loop slipped in the burst", wrong,
+                       48 + blocks));
     endtask
 
     // Uncorrectable and clean sectors alternate at full rate with 64-bit gaps.
