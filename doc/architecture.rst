@@ -114,7 +114,7 @@ would have found every mark at 24.21 dB, but at 2.5e-3 false matches per
 window in coded data, and the requirements give two. ``make sync-target``
 prints these figures.
 
-The first 256 data bits after the mark are still decided about 50% worse
+The first 256 data bits after the mark are still decided about 60% worse
 than the middle of the field, and the timing loop causes it. Acquisition
 ends where the mark breaks the 2T pattern, and tracking starts 24 words
 after a qualification that noise delays, between 148 bits before and 102
@@ -143,7 +143,7 @@ decisions wrong, and the tracking detector's error is then biased rather than
 merely noisy. In ``fail_noise_burst`` (10 ADC LSB over twelve EDC blocks) the
 integrator left the tracking loop's pull-in range during the burst, and the
 loop slipped on to about -3,000 ppm by the end of the field. The burst sector
-ended 8 to 10 clocks off its last channel bit, and the next back-to-back
+ended 8 or 9 clocks off its last channel bit, and the next back-to-back
 sector, which acquires the phase alone, failed or found no mark.
 
 The loop therefore holds every tracking word whose residual, the sum of

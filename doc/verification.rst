@@ -348,7 +348,7 @@ Measured targets
        floating-point receiver, zone d20, loops closed, 1,057,800 bits per
        point at 23.5 to 25.0 dB, every decision equal to the twin's
      - within 0.2 dB
-     - 24.16 dB against 24.21 dB (0.05 dB better)
+     - 24.14 dB against 24.21 dB (0.07 dB better)
      - ``make ber-rtl``
    * - Error events that the EDC check detects, at BER 1e-3
      - not set

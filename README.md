@@ -24,7 +24,9 @@ specification.
 - 64-phase, 8-tap polyphase interpolator on eight lanes, NCO and gearbox from
   seven or eight bits per clock to full words. Second-order timing loop with a
   zero-phase start on the 2T preamble, Mueller-Muller acquisition and tracking,
-  and clamps that keep every clock at seven or eight bits.
+  and clamps that keep every clock at seven or eight bits. Tracking words
+  whose decisions do not fit their samples leave the integrator alone, so a
+  noise burst or defect in one sector does not cost the next.
 - 10-tap, eight-lane equalizer to the 110 target with gain, DC and sign-sign
   LMS loops, each with a freeze bit, and a ternary slicer.
 - Whitening signal space detector (3D-110 target, three boundary filters, five
@@ -91,12 +93,14 @@ The targets below run outside CI. The tools behind each step are listed in
 | Sync at the exact bit, 2,000 preambles, random phase, ±2,000 ppm, at the floating-point model's SNR of BER 1e-3 (24.21 dB, measured in the run) | at least 99.5% | 99.85% (1,997) | `make sync-target` |
 | The same at the bit-exact chain's SNR of BER 1e-3 (24.11 dB) | none set | 99.80% (1,996) | `make sync-target` |
 | False mark matches per window end bit, before the mark and after it | none set | 0 of 534,311 and 4.0e-4 | `make sync-target` |
-| SNR at BER 1e-3 of the design against the floating-point model, 1,057,800 data bits a point, twin equal in every decision | within 0.2 dB | 24.16 dB against 24.21 dB | `make ber-rtl` |
+| Decision errors in the first 256 data bits after the mark and in field bits 20,480 to 24,575 (reads that did not slip), 24.21 dB | none set | 1.63e-3 and 1.02e-3 | `make sync-target` |
+| Tracking words whose residual holds the integrator, 24.21 dB | none set | 2.3% | `make sync-target` |
+| SNR at BER 1e-3 of the design against the floating-point model, 1,057,800 data bits a point, twin equal in every decision | within 0.2 dB | 24.14 dB against 24.21 dB | `make ber-rtl` |
 | SNR at BER 1e-3 of the bit-exact model chain against the floating-point model | within 0.2 dB | 24.11 dB against 24.21 dB | `make ber` |
 | Eight back-to-back sectors with 64-bit gaps, errors and erasures | full rate | 8 of 8 delivered, each first beat at L, no overrun | `make test` (`full_rate_b2b`) |
-| Setup slack at 2,590 ps, netlist with an ideal clock, before layout repair | at least 0 | -203.6 ps in `u_itr` (loop integrator, 53 levels), every other unit +126.9 ps or more, missed | `make synth` |
-| Setup slack by the synthesis tool's layout estimate | at least 0 | +1.8 ps | `make synth` |
-| Cells, registers and area of the full design, macros as black boxes | none set | 278,478 cells, 37,533 registers, 43,935 µm² | `make synth` |
+| Setup slack at 2,590 ps, netlist with an ideal clock, before layout repair | at least 0 | -178.2 ps in `u_itr` (loop integrator, 50 levels) and -43.2 ps in `u_rsdec` (Chien search), every other unit +139.3 ps or more, missed | `make synth` |
+| Setup slack by the synthesis tool's layout estimate | at least 0 | +7 ps | `make synth` |
+| Cells, registers and area of the full design, macros as black boxes | none set | 278,197 cells, 37,630 registers, 43,922 µm² | `make synth` |
 | Setup slack after routing at 2,590 ps, WC / BC | at least 0 | +196.7 ps / +1,049.8 ps | `make pnr` |
 | Hold slack after routing, WC / BC | at least 0 | +26.5 ps / +18.1 ps | `make pnr` |
 | Setup and hold slack of the reset `rst_n` after routing, WC / BC | at least 0 | setup +428.6 / +1,049.8 ps, hold +252.1 / +137.5 ps | `make pnr` |
@@ -115,32 +119,41 @@ The targets below run outside CI. The tools behind each step are listed in
 
 ## Known issues
 
-- Netlist timing before layout misses 2,590 ps in `u_itr` by 203.6 ps, on
+- Netlist timing before layout misses 2,590 ps in `u_itr` by 178.2 ps, on
   the timing loop's integrator and its clamp, which must update in one clock.
-  Two rounds of pipelining closed every other unit (the worst is now
-  +126.9 ps) and the routed block meets the clock at both corners, but
-  synthesis builds the integrator's 36-bit clamp sums as ripple carries and
-  merged the split versions back. The same path measured -139.3 ps to
-  -251.4 ps in runs whose only changes lay in other units. No synthesis
-  margin is set.
-- `fail_noise_burst` seed 3 fails (listed as known, seeds 4, 5 and 8 fail
-  too). A long noise burst drives the timing loop's integrator to about
-  -3,000 ppm, the sector is flagged, and the next sector under the same gate
-  fails or finds no mark, because a back-to-back acquisition uses no integral
-  term. Design and twin agree, so the cause is the specified loop.
+  Two rounds of pipelining closed every other unit, and the routed block of
+  release 1.0 met the clock at both corners, but synthesis builds the
+  integrator's 36-bit clamp sums as ripple carries and merged the split
+  versions back. The same path measured -139.3 ps to -251.4 ps in runs whose
+  only changes lay in other units. No synthesis margin is set.
+- With the integrator hold, `u_rsdec` misses by 43.2 ps in the netlist (a
+  Chien search path of 37 levels), where release 1.0 measured +197.9 ps, and
+  no line of that unit changed. `make pnr` has not been run on this RTL.
+- A noise burst of more than about 30 EDC blocks can still slip the timing
+  loop by a bit or two before it ends, because the held words still move the
+  phase at a quarter of the gain. In runs of the bit-exact twin outside the
+  make targets, bursts of 10 LSB over 60 blocks slipped in 10 of 20 reads
+  and over 100 blocks in 16 of 20. The sector fails either way, but a slip
+  moves its failure flag by a clock in about one case in eight. The next
+  sector is not affected.
 - One of the 2,000 sync-target reads at 24.21 dB (seed 101150, +1,708 ppm)
   is framed at the exact bit but decides 18 of its first 256 data bits wrong,
   and `make sync-target` counts such a read as a miss. Its preamble qualifies
   late, so acquisition runs on to the mark, and the last acquisition group
   holds the mark's first bits. Its error moves the phase by about 0.05 bit,
-  and the loop coasts to 0.24 bit before tracking's first correction.
+  and the loop coasts to 0.24 bit before tracking's first correction. Later
+  in the field the same read's loop slips a bit in some runs, with or
+  without the integrator hold, so `make sync-target` gives the
+  middle-of-field rate without such reads as well.
 - After a missed mark, about 9% of reads frame the sector late on a match in
   the data field (4.0e-4 per end bit). The last sector of a read is then
   aborted rather than timed out (`false_frame_after_miss`, which passes).
-- The first 256 data bits after the mark are decided about 50% worse than
-  the middle of the field (1.8e-3 against 1.0e-3 at 24.11 dB), because the
-  timing loop coasts from the end of acquisition to tracking's first
-  correction (architecture notes).
+- The first 256 data bits after the mark are decided about 60% worse than
+  the middle of the field (1.63e-3 against 1.02e-3 at 24.21 dB, `make
+  sync-target`). Acquisition leaves a frequency error of about 120 ppm rms,
+  and tracking at its gains needs longer than 256 bits to remove it. Letting
+  tracking take over at once within the specified loop delays did not
+  lower the rate in trial runs (architecture notes), so it was not built.
 - A random gap that breaks the MTR rule right after a field can turn the
   decisions of the field's last bits, which carry block 214's parity word.
   The block then fails its check with its data intact.
