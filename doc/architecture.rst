@@ -211,6 +211,69 @@ RAMs
 Each RAM sits behind ``tcr_ram_sp``, and rtl/sim holds our behavioral models
 of the macros. Everything else is in flops.
 
+Retry decoder
+-------------
+
+The retry decoder is a separate block with its own top, ``tcr_retry_top``,
+for the second read of a sector that the channel failed. It listens to the
+channel's soft symbol tap and has no other link to the channel.
+
+::
+
+   s_sym_* ──► tcr_retry_capture ──► slot RAMs (2) ─────────────────► tcr_retry_out ──► m_axis_*, sts_*
+               protocol, slots,      syndromes, pad (per slot)         corrections (RMW),
+               fill, syndromes  ──►  tcr_retry_rank ──► tcr_retry_sched ──► CRC pass, beats
+                                     40 per interleave  trials, passes,
+                                                        tcr_retry_suspect, tcr_retry_engine
+               tcr_retry_regs: APB4, table, counters, events
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Unit
+     - Job
+   * - ``tcr_retry_capture``
+     - Input rules, slot take and drop, overrun flag, per-slot snapshot of the
+       configuration, symbols into the slot through ``tcr_rsdec_fill``,
+       syndromes through ``tcr_rsdec_syn`` with a copy per slot, candidate
+       counts, rank keys
+   * - ``tcr_retry_rank``
+     - Eight sorted lists (two slots, four interleaves) of 40 entries. A new
+       key is compared with all 40 entries at once and inserted after every
+       entry with a key not above its own, one symbol a cycle
+   * - ``tcr_retry_sched``
+     - Sector queue, trial and iteration sequence, both passes, accepted
+       corrections (4 × 40 in flops), write and removal jobs, CRC requests,
+       status
+   * - ``tcr_retry_engine``
+     - One trial: ``tcr_rsdec_kes`` and ``tcr_rsdec_chien`` unchanged from the
+       read channel, then the judging and the margin test
+   * - ``tcr_retry_suspect``
+     - Suspect list as a merge of up to six sorted streams (each source
+       interleave at each offset in the window), deduplicated as it runs,
+       then the rank entries that are not suspects, one a cycle
+   * - ``tcr_retry_out``
+     - Read-modify-write of corrections into the slot and the pad, CRC pass
+       through ``tcr_rsdec_crc``, beats in decode order
+   * - ``tcr_retry_regs``
+     - APB4 registers, counters and sticky events
+
+Corrections are written into the slot in place once a pass ends. A removal
+after a CRC mismatch writes the same values again, because a correction is
+an XOR. The slot therefore always holds the received data plus the
+corrections of the kept interleaves, and no copy of the sector is needed.
+
+A trial takes 232 to 272 cycles (solver 122, Chien and Forney with its drain
+up to 152), a suspect order 44 to about 90, a write job of 160 corrections
+that all straddle two words 643, and a CRC pass 259. A sector that trial 0
+decodes takes about 1,290 cycles from its decode start to its first beat,
+well inside one sector time, so such sectors run back to back at full rate.
+The specification's bounds (doc/retry.rst, section Timing) leave margin over
+these figures, and the bound checkers assert them in every test.
+
+Both slots use the ``fakeram_256x128`` macro of the read channel's buffer.
+
 Verification
 ------------
 
