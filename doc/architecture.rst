@@ -269,7 +269,7 @@ up to 152), a suspect order 44 to about 90, a write job of 160 corrections
 that all straddle two words 643, and a CRC pass 259. A sector that trial 0
 decodes takes about 1,290 cycles from its decode start to its first beat,
 well inside one sector time, so such sectors run back to back at full rate.
-The specification's bounds (doc/retry.rst, section Timing) leave margin over
+The bounds in the retry decoder specification (section Timing) leave margin over
 these figures, and the bound checkers assert them in every test.
 
 Both slots use the ``fakeram_256x128`` macro of the read channel's buffer.
