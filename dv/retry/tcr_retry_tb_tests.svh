@@ -1,10 +1,12 @@
 // SNRs of the random tests in centi-dB, below the channel's BER 1e-3 point.
-// Nearly every sector fails at the three lower points, in the channel and in
-// the retry decoder, so SNR_RECOVER adds sectors that the table recovers.
-localparam int SNR_HIGH = 2250;
-localparam int SNR_MID = 2200;
-localparam int SNR_LOW = 2150;
+// At these points the channel fails about 16%, 38% and 65% of the sectors and
+// the default table recovers most of them (retry specification, Default
+// table). SNR_FAIL lies where nearly every sector fails in both.
+localparam int SNR_HIGH = 2350;
+localparam int SNR_MID = 2340;
+localparam int SNR_LOW = 2330;
 localparam int SNR_RECOVER = 2340;
+localparam int SNR_FAIL = 2200;
 
 localparam longint DRAIN_LIMIT = 150_000;
 
@@ -411,7 +413,7 @@ task automatic test_table_range();
     send(play_of(build_rt1(seed * 100 + 10 * m + 1, 1'b0)));
     send(play_of(build_rt3(seed * 100 + 10 * m + 2)));
     send(play_of(build_rt4(seed * 100 + 10 * m + 3), 30));
-    send(play_of(new_read(seed * 100 + 10 * m + 4, SNR_LOW)));
+    send(play_of(new_read(seed * 100 + 10 * m + 4, SNR_FAIL)));
   end
   // count above 8 and count 0
   wait_played();
