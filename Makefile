@@ -13,7 +13,7 @@ MODEL_C := $(filter-out %_selftest.c %_check.c,$(wildcard dv/model/*.c))
 
 FORMAL_JOBS ?= 3
 
-.PHONY: all lint test elab synth pnr lec gate-level mutants coverage formal formal-run model-test unit-test top-test ber ber-rtl sync-target retry-gain-model rs-vectors zone-cases interp-table clean
+.PHONY: all lint test elab synth synth-retry pnr pnr-channel pnr-retry lec gate-level gate-level-retry mutants coverage formal formal-run model-test unit-test top-test ber ber-rtl sync-target retry-gain retry-gain-model rs-vectors zone-cases interp-table clean
 
 all: lint test elab
 
@@ -31,44 +31,72 @@ elab:
 	$(ELAB_RETRY_CMD)
 
 # SYNTHESIS
-synth:
+synth: synth-retry
 	mkdir -p $(BUILD)/synth
 	$(SYNTH_CMD)
 	cat $(BUILD)/synth/units.txt
 
+synth-retry:
+	mkdir -p $(BUILD)/synth-retry
+	$(SYNTH_RETRY_CMD)
+	cat $(BUILD)/synth-retry/units.txt
+
 # LAYOUT
 # Every run starts from a clean folder, because the flow keeps results of
-# earlier netlists that make would not redo.
-PNR_DIR   := $(BUILD)/pnr
-NUM_CORES ?= $(shell nproc)
+# earlier netlists that make would not redo. The two blocks have their own
+# folders, so make -j2 pnr lays them out side by side.
+PNR_DIR       := $(BUILD)/pnr
+PNR_RETRY_DIR := $(BUILD)/pnr-retry
+NUM_CORES     ?= $(shell nproc)
 
-pnr: synth
-	rm -rf $(PNR_DIR)
-	mkdir -p $(PNR_DIR)
-	$(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(PNR_DIR)) \
-	  SYNTH_NETLIST_FILES=$(abspath $(BUILD))/synth/tcr_top.v NUM_CORES=$(NUM_CORES) finish
-	$(PYTHON) scripts/pnr_report.py $(PNR_DIR)
+# $(call layout,CONFIG,NETLIST,WORK_HOME)
+define layout
+rm -rf $(3)
+mkdir -p $(3)
+$(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/$(1) WORK_HOME=$(abspath $(3)) \
+  SYNTH_NETLIST_FILES=$(abspath $(2)) NUM_CORES=$(NUM_CORES) finish
+$(PYTHON) scripts/pnr_report.py $(3)
+endef
+
+pnr: pnr-channel pnr-retry
+
+pnr-channel: synth
+	$(call layout,syn/config.mk,$(BUILD)/synth/tcr_top.v,$(PNR_DIR))
+
+pnr-retry: synth-retry
+	$(call layout,syn/retry/config.mk,$(BUILD)/synth-retry/tcr_retry_top.v,$(PNR_RETRY_DIR))
 
 # EQUIVALENCE
-# Needs the routed netlist of make pnr and the synthesis stages of the same RTL.
+# Needs the routed netlists of make pnr and the synthesis stages of the same RTL.
 lec:
 	$(EQ_CMD)
+	$(EQ_RETRY_CMD)
 
 # GATE-LEVEL SIMULATION
-# The synthesized netlist runs single_sector from X. The unit checkers are
-# left out because they bind to RTL internals. A gate-level checker requires
-# every control output to be known from the end of reset.
+# The synthesized netlists run one top-level test each from X. The unit
+# checkers are left out because they bind to RTL internals. A gate-level
+# checker requires every control output to be known from the end of reset.
 GATE_DIR   := $(BUILD)/gate
 GATE_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_RETRY_TEST := rt1
 
-gate-level: synth
+gate-level: gate-level-retry synth
 	mkdir -p $(GATE_DIR)
 	$(SIM) $(SIM_OPTS) $(SIM_GATE_OPTS) $(GATE_CELLS) $(BUILD)/synth/tcr_top.v -f dv/gl.f \
 	  $(MODEL_C) --top tb +TEST=single_sector +SEED=1 > $(GATE_DIR)/single_sector.log 2>&1 \
 	  || (tail -20 $(GATE_DIR)/single_sector.log; exit 1)
 	! grep -q "^tcr_twin: " $(GATE_DIR)/single_sector.log
 	grep "^TEST single_sector SEED 1 PASSED" $(GATE_DIR)/single_sector.log
+
+gate-level-retry: synth-retry
+	mkdir -p $(GATE_DIR)
+	$(SIM) $(SIM_OPTS) $(SIM_GATE_OPTS) $(GATE_CELLS) $(BUILD)/synth-retry/tcr_retry_top.v \
+	  -f dv/gl_retry.f $(MODEL_C) --top tb_retry +TEST=$(GATE_RETRY_TEST) +SEED=1 \
+	  > $(GATE_DIR)/retry_$(GATE_RETRY_TEST).log 2>&1 \
+	  || (tail -20 $(GATE_DIR)/retry_$(GATE_RETRY_TEST).log; exit 1)
+	! grep -q "^tcr_twin: " $(GATE_DIR)/retry_$(GATE_RETRY_TEST).log
+	grep "^TEST $(GATE_RETRY_TEST) SEED 1 PASSED" $(GATE_DIR)/retry_$(GATE_RETRY_TEST).log
 
 # TESTS
 test: model-test unit-test top-test
@@ -112,6 +140,17 @@ sync-target:
 RETRY_GAIN_SECTORS ?= 2000
 RETRY_GAIN_JOBS ?= 8
 RETRY_GAIN_POINTS ?= 2320 2330 2340 2350 2360
+
+# Sector failure rate of the channel and of the retry decoder on the same
+# sectors read through the channel model, and the worst decode cycles seen, on
+# the design at three SNRs below the channel's BER 1e-3 point (centi-dB)
+RETRY_GAIN_SNRS ?= 2330 2340 2350
+RETRY_GAIN_RTL_SECTORS ?= 100
+
+retry-gain:
+	printf '%s\n' $(RETRY_GAIN_SNRS) | xargs -P 3 -I{} \
+	  scripts/run_test.sh -b retry retry_gain 1 +SNR={} +SECTORS=$(RETRY_GAIN_RTL_SECTORS)
+	grep -h "^RETRY GAIN" $(BUILD)/sim/retry/retry_gain.1.SNR-*.log
 
 retry-gain-model:
 	mkdir -p $(BUILD)/model
