@@ -11,6 +11,7 @@ rtl/tcr_retry_rank.sv
 rtl/tcr_retry_engine.sv
 rtl/tcr_retry_suspect.sv
 rtl/tcr_retry_sched.sv
+rtl/tcr_slot_rmw.sv
 rtl/tcr_retry_out.sv
 rtl/tcr_retry_regs.sv
 rtl/tcr_retry_top.sv

@@ -6,7 +6,7 @@ depth 3
 smtbmc yices
 
 [script]
-read_slang --unroll-limit=1000000 tcr_pkg.sv tcr_rsdec_gf_pkg.sv tcr_rsdec_ctrl.sv tcr_rsdec_syn.sv tcr_rsdec_kes.sv tcr_rsdec_chien.sv tcr_rsdec_fix.sv tcr_rsdec_corr.sv tcr_rsdec_crc.sv tcr_rsdec_progress_fv.sv --top tcr_rsdec_progress_fv
+read_slang --unroll-limit=1000000 tcr_pkg.sv tcr_rsdec_gf_pkg.sv tcr_rsdec_ctrl.sv tcr_rsdec_syn.sv tcr_rsdec_kes.sv tcr_rsdec_chien.sv tcr_slot_rmw.sv tcr_rsdec_fix.sv tcr_rsdec_corr.sv tcr_rsdec_crc.sv tcr_rsdec_progress_fv.sv --top tcr_rsdec_progress_fv
 prep -top tcr_rsdec_progress_fv
 
 [files]
@@ -16,6 +16,7 @@ prep -top tcr_rsdec_progress_fv
 ../rtl/tcr_rsdec_syn.sv
 ../rtl/tcr_rsdec_kes.sv
 ../rtl/tcr_rsdec_chien.sv
+../rtl/tcr_slot_rmw.sv
 ../rtl/tcr_rsdec_fix.sv
 ../rtl/tcr_rsdec_corr.sv
 ../rtl/tcr_rsdec_crc.sv

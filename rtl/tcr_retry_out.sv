@@ -24,10 +24,6 @@ module tcr_retry_out
     output logic                                    sts_overrun_before
 );
 
-  localparam int unsigned BIT_POS_W = $clog2(DATA_SYMS * SYM_W);
-  localparam int unsigned OFFSET_W = $clog2(SLOT_DATA_W);
-  localparam int unsigned WORD_W = BIT_POS_W - OFFSET_W;
-  localparam int unsigned SPAN_W = SLOT_DATA_W + SYM_W;
   localparam int unsigned QUEUE_DEPTH = SLOTS;
   localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
@@ -36,30 +32,18 @@ module tcr_retry_out
   localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned BEAT_W = $clog2(SECTOR_BEATS);
 
-  typedef enum logic [1:0] {
-    OP_EMPTY,
-    OP_READ,
-    OP_WRITE
-  } op_state_e;
-
-  // Stream bit n of a word goes to byte n div 8, bit 7 - n mod 8.
-  function automatic logic [SLOT_DATA_W-1:0] to_slot_order(input logic [SLOT_DATA_W-1:0] stream);
-    for (int b = 0; b < SLOT_DATA_W; b++) begin
-      to_slot_order[b^7] = stream[b];
-    end
-  endfunction
-
   // CORRECTION ENTRY
   // One correction waits here while its one or two word operations run. Check
   // symbols and zero values are taken without an entry.
-  logic                 take;
-  logic                 take_store;
-  logic                 end_take;
-  logic                 entry_valid;
-  logic [BIT_POS_W-1:0] entry_bit_pos;
-  logic [    SYM_W-1:0] entry_value;
-  logic                 end_pending;
-  logic                 pop;
+  logic                    take;
+  logic                    take_store;
+  logic                    end_take;
+  logic                    entry_valid;
+  logic [INTERLEAVE_W-1:0] entry_interleave;
+  logic [    RS_POS_W-1:0] entry_index;
+  logic [       SYM_W-1:0] entry_value;
+  logic                    end_pending;
+  logic                    pop;
 
   assign wb.corr_ready = !entry_valid || pop;
   assign take = wb.corr_valid && wb.corr_ready;
@@ -76,82 +60,43 @@ module tcr_retry_out
     end
   end
 
-  // bit position 10p with p = 4j + interleave
   always_ff @(posedge clk) begin
     if (take_store) begin
-      entry_bit_pos <= BIT_POS_W'({wb.corr_index, 5'b00000})
-          + BIT_POS_W'({wb.corr_index, 3'b000})
-          + BIT_POS_W'({wb.corr_interleave, 3'b000})
-          + BIT_POS_W'({wb.corr_interleave, 1'b0});
-      entry_value <= wb.corr_value;
+      entry_interleave <= wb.corr_interleave;
+      entry_index      <= wb.corr_index;
+      entry_value      <= wb.corr_value;
     end
   end
 
-  // OPERATION GENERATOR
-  // A symbol covers stream bits 10p to 10p + 9 and may run into the next
-  // word, which is a second operation. Word 256 is the pad.
-  logic                   half;
-  logic [   OFFSET_W-1:0] offset;
-  logic [     WORD_W-1:0] word;
-  logic [      SYM_W-1:0] value_stream;
-  logic [     SPAN_W-1:0] window;
-  logic                   straddle;
-  logic [     WORD_W-1:0] op_word;
-  logic [SLOT_DATA_W-1:0] op_stream;
-  logic                   to_pad;
-  logic                   issue;
+  // READ-MODIFY-WRITE
+  logic                   op_en;
+  logic                   op_we;
+  logic [SLOT_ADDR_W-1:0] op_addr;
+  logic [SLOT_DATA_W-1:0] op_wdata;
+  logic [SLOT_DATA_W-1:0] decode_rdata;
+  logic [   PAD_BITS-1:0] pad;
 
-  assign offset = entry_bit_pos[OFFSET_W-1:0];
-  assign word = entry_bit_pos[BIT_POS_W-1:OFFSET_W];
-  assign straddle = offset > OFFSET_W'(SLOT_DATA_W - SYM_W);
-
-  always_comb begin
-    for (int k = 0; k < SYM_W; k++) begin
-      value_stream[k] = entry_value[SYM_W-1-k];
-    end
-  end
-
-  assign window = SPAN_W'(value_stream) << offset;
-  assign op_word = word + WORD_W'(half);
-  assign op_stream = half ? SLOT_DATA_W'(window[SPAN_W-1:SLOT_DATA_W]) : window[SLOT_DATA_W-1:0];
-  assign to_pad = op_word == WORD_W'(SLOT_WORDS);
-
-  // RAM OPERATIONS
-  // Each word is read, then written back with the correction in the next
-  // cycle. A pad operation takes only the generator cycle.
-  op_state_e                   op_state;
-  logic      [SLOT_ADDR_W-1:0] op_addr;
-  logic      [SLOT_DATA_W-1:0] op_mask;
-  logic      [SLOT_DATA_W-1:0] op_wdata;
-  logic      [SLOT_DATA_W-1:0] decode_rdata;
-
-  assign issue = entry_valid && op_state != OP_READ;
-  assign pop = issue && !(straddle && !half);
   assign decode_rdata = mem.rdata[wb.decode_slot];
-  assign op_wdata = decode_rdata ^ op_mask;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      op_state <= OP_EMPTY;
-      half     <= 1'b0;
-    end else begin
-      if (issue) begin
-        op_state <= to_pad ? OP_EMPTY : OP_READ;
-        half     <= !pop;
-      end else if (op_state == OP_READ) begin
-        op_state <= OP_WRITE;
-      end else begin
-        op_state <= OP_EMPTY;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue && !to_pad) begin
-      op_addr <= op_word[SLOT_ADDR_W-1:0];
-      op_mask <= to_slot_order(op_stream);
-    end
-  end
+  tcr_slot_rmw #(
+      .INTERLEAVE_W(INTERLEAVE_W)
+  ) u_rmw (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .valid     (entry_valid),
+      .interleave(entry_interleave),
+      .index     (entry_index),
+      .value     (entry_value),
+      .done      (pop),
+      .pad_load  (wb.decode_start),
+      .pad_in    (slot.pad[wb.decode_slot]),
+      .pad       (pad),
+      .ram_en    (op_en),
+      .ram_we    (op_we),
+      .ram_addr  (op_addr),
+      .ram_wdata (op_wdata),
+      .ram_rdata (decode_rdata)
+  );
 
   // JOB END
   always_ff @(posedge clk) begin
@@ -162,24 +107,10 @@ module tcr_retry_out
       wb.write_done <= 1'b0;
       if (end_take) begin
         end_pending <= 1'b1;
-      end else if (end_pending && !entry_valid && op_state == OP_EMPTY) begin
+      end else if (end_pending && !entry_valid && !op_en) begin
         end_pending   <= 1'b0;
         wb.write_done <= 1'b1;
       end
-    end
-  end
-
-  // WORKING PAD
-  logic [PAD_BITS-1:0] pad;
-  logic [PAD_BITS-1:0] pad_mask;
-
-  assign pad_mask = {<<{op_stream[PAD_BITS-1:0]}};
-
-  always_ff @(posedge clk) begin
-    if (wb.decode_start) begin
-      pad <= slot.pad[wb.decode_slot];
-    end else if (issue && to_pad) begin
-      pad <= pad ^ pad_mask;
     end
   end
 
@@ -212,8 +143,8 @@ module tcr_retry_out
   logic                   head_snoop;
   logic                   head_used;
 
-  assign head_fetch_issue = head_fetch && op_state == OP_EMPTY && !crc_rd_en;
-  assign head_snoop = op_state == OP_WRITE && op_addr == '0 && head_valid;
+  assign head_fetch_issue = head_fetch && !op_en && !crc_rd_en;
+  assign head_snoop = op_we && op_addr == '0 && head_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -500,9 +431,9 @@ module tcr_retry_out
       mem.we[s]    = 1'b0;
       mem.addr[s]  = rd_addr_now;
       mem.wdata[s] = op_wdata;
-      if (wb.decode_slot == SLOT_IDX_W'(s) && op_state != OP_EMPTY) begin
+      if (wb.decode_slot == SLOT_IDX_W'(s) && op_en) begin
         mem.ce[s]   = 1'b1;
-        mem.we[s]   = op_state == OP_WRITE;
+        mem.we[s]   = op_we;
         mem.addr[s] = op_addr;
       end else if (wb.decode_slot == SLOT_IDX_W'(s) && crc_rd_en) begin
         mem.ce[s]   = 1'b1;

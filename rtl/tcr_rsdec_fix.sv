@@ -30,23 +30,6 @@ module tcr_rsdec_fix
   localparam int unsigned BANKS = 2;
   localparam int unsigned DEPTH = RS_PARITY;
   localparam int unsigned COUNT_W = $clog2(DEPTH + 1);
-  localparam int unsigned BIT_POS_W = $clog2(DATA_SYMS * SYM_W);
-  localparam int unsigned OFFSET_W = $clog2(SLOT_DATA_W);
-  localparam int unsigned WORD_W = BIT_POS_W - OFFSET_W;
-  localparam int unsigned WINDOW_W = SLOT_DATA_W + SYM_W;
-
-  typedef enum logic [1:0] {
-    OP_EMPTY,
-    OP_READ,
-    OP_WRITE
-  } op_state_e;
-
-  // Stream bit n of a word goes to byte n div 8, bit 7 - n mod 8.
-  function automatic logic [SLOT_DATA_W-1:0] to_slot_order(input logic [SLOT_DATA_W-1:0] stream);
-    for (int b = 0; b < SLOT_DATA_W; b++) begin
-      to_slot_order[b^7] = stream[b];
-    end
-  endfunction
 
   // BANKS
   // Bank b holds the corrections of interleaves b and b + 2 in index order,
@@ -61,6 +44,7 @@ module tcr_rsdec_fix
   logic                                             store;
   logic                                             work_bank;
   logic                                             pop;
+  logic                                             pending;
   logic                                             bank_done;
 
   assign open_ready = !used[open_interleave[0]];
@@ -111,91 +95,27 @@ module tcr_rsdec_fix
     end
   end
 
-  // OPERATION GENERATOR
-  // Symbol p = 4j + interleave covers stream bits 10p to 10p + 9 and may run
-  // into the next word, which is a second operation. Word 256 is the pad.
-  logic                   half;
-  logic [  BIT_POS_W-1:0] bit_pos;
-  logic [   OFFSET_W-1:0] offset;
-  logic [     WORD_W-1:0] word;
-  logic [      SYM_W-1:0] value_stream;
-  logic [   WINDOW_W-1:0] window;
-  logic                   straddle;
-  logic [     WORD_W-1:0] op_word;
-  logic [SLOT_DATA_W-1:0] op_stream;
-  logic                   to_pad;
-  logic                   pending;
-  logic                   issue;
-
-  assign bit_pos = BIT_POS_W'({entry_pos[work_bank][0], 5'b00000})
-      + BIT_POS_W'({entry_pos[work_bank][0], 3'b000})
-      + BIT_POS_W'({bank_interleave[work_bank], 3'b000})
-      + BIT_POS_W'({bank_interleave[work_bank], 1'b0});
-  assign offset = bit_pos[OFFSET_W-1:0];
-  assign word = bit_pos[BIT_POS_W-1:OFFSET_W];
-  assign straddle = offset > OFFSET_W'(SLOT_DATA_W - SYM_W);
-
-  always_comb begin
-    for (int k = 0; k < SYM_W; k++) begin
-      value_stream[k] = entry_value[work_bank][0][SYM_W-1-k];
-    end
-  end
-
-  assign window = WINDOW_W'(value_stream) << offset;
-  assign op_word = word + WORD_W'(half);
-  assign op_stream = half ? SLOT_DATA_W'(window[WINDOW_W-1:SLOT_DATA_W]) : window[SLOT_DATA_W-1:0];
-  assign to_pad = op_word == WORD_W'(SLOT_WORDS);
+  // READ-MODIFY-WRITE
   assign pending = judged[work_bank] && count[work_bank] != '0;
 
-  // RAM OPERATIONS
-  // Each word is read, then written back with the correction in the next
-  // cycle; a pad operation takes only the generator cycle.
-  op_state_e                   op_state;
-  logic      [SLOT_ADDR_W-1:0] op_addr;
-  logic      [SLOT_DATA_W-1:0] op_mask;
-
-  assign issue = pending && (op_state != OP_READ);
-  assign pop   = issue && !(straddle && !half);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      op_state <= OP_EMPTY;
-      half     <= 1'b0;
-    end else begin
-      if (issue) begin
-        op_state <= to_pad ? OP_EMPTY : OP_READ;
-        half     <= !pop;
-      end else if (op_state == OP_READ) begin
-        op_state <= OP_WRITE;
-      end else begin
-        op_state <= OP_EMPTY;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (issue && !to_pad) begin
-      op_addr <= op_word[SLOT_ADDR_W-1:0];
-      op_mask <= to_slot_order(op_stream);
-    end
-  end
-
-  assign ram_en = op_state != OP_EMPTY;
-  assign ram_we = op_state == OP_WRITE;
-  assign ram_addr = op_addr;
-  assign ram_wdata = ram_rdata ^ op_mask;
-
-  // PAD REGISTER
-  logic [PAD_BITS-1:0] pad_mask;
-
-  assign pad_mask = {<<{op_stream[PAD_BITS-1:0]}};
-
-  always_ff @(posedge clk) begin
-    if (start) begin
-      pad_out <= pad_in;
-    end else if (issue && to_pad) begin
-      pad_out <= pad_out ^ pad_mask;
-    end
-  end
+  tcr_slot_rmw #(
+      .INTERLEAVE_W(INTERLEAVE_W)
+  ) u_rmw (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .valid     (pending),
+      .interleave(bank_interleave[work_bank]),
+      .index     (entry_pos[work_bank][0]),
+      .value     (entry_value[work_bank][0]),
+      .done      (pop),
+      .pad_load  (start),
+      .pad_in    (pad_in),
+      .pad       (pad_out),
+      .ram_en    (ram_en),
+      .ram_we    (ram_we),
+      .ram_addr  (ram_addr),
+      .ram_wdata (ram_wdata),
+      .ram_rdata (ram_rdata)
+  );
 
 endmodule

@@ -306,7 +306,7 @@ bind tcr_retry_out tcr_retry_out_chk u_out_chk (
     .ram_we            (mem.we),
     .entry_valid       (entry_valid),
     .end_pending       (end_pending),
-    .op_busy           (op_state != OP_EMPTY),
+    .op_busy           (op_en),
     .crc_rd_en         (crc_rd_en),
     .head_fetch        (head_fetch),
     .head_valid        (head_valid),

@@ -11,6 +11,7 @@ rtl/tcr_rsdec_fill.sv
 rtl/tcr_rsdec_syn.sv
 rtl/tcr_rsdec_kes.sv
 rtl/tcr_rsdec_chien.sv
+rtl/tcr_slot_rmw.sv
 rtl/tcr_rsdec_fix.sv
 rtl/tcr_rsdec_corr.sv
 rtl/tcr_rsdec_crc.sv
