@@ -254,7 +254,8 @@ channel's soft symbol tap and has no other link to the channel.
        interleave at each offset in the window), deduplicated as it runs,
        then the rank entries that are not suspects, one a cycle
    * - ``tcr_retry_out``
-     - Read-modify-write of corrections into the slot and the pad, CRC pass
+     - Read-modify-write of corrections into the slot and the pad through
+       ``tcr_slot_rmw`` (shared with the read channel's fix-up), CRC pass
        through ``tcr_rsdec_crc``, beats in decode order
    * - ``tcr_retry_regs``
      - APB4 registers, counters and sticky events
