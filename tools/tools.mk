@@ -22,9 +22,11 @@ ELAB_RETRY_CMD = gatesyn lint --top tcr_retry_top --rules chip --no-latches \
 # registers that can hold one value and are removed, and it is listed in the log.
 SYNTH_PLATFORM ?= $(FLOW_HOME)/platforms/asap7
 SYNTH_THREADS  ?= $(shell nproc)
-SYNTH_CMD = gatesyn --no-guess --allow GUESS-234 --run-record $(BUILD)/synth/run.json \
-            tools/synth.tcl -f $(RTL_F) -sdc syn/tcr_top.sdc -out $(BUILD)/synth \
+synth_run = gatesyn --no-guess --allow GUESS-234 --run-record $(3)/run.json \
+            tools/synth.tcl -top $(1) -f $(2) -sdc syn/$(1).sdc -out $(3) \
             -platform $(SYNTH_PLATFORM) -threads $(SYNTH_THREADS)
+SYNTH_CMD       = $(call synth_run,tcr_top,$(RTL_F),$(BUILD)/synth)
+SYNTH_RETRY_CMD = $(call synth_run,tcr_retry_top,rtl/tcr_retry.f,$(BUILD)/synth-retry)
 
 export SIM SIM_OPTS
 
@@ -37,6 +39,9 @@ PNR_FLOW   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile OPENROAD_EXE=
 # Proves the routed netlist against the RTL with the macros as black boxes.
 EQ_CMD = tools/eqcheck.sh $(BUILD)/eqcheck $(PNR_DIR)/results/asap7/tcr_top/base/6_final.v \
          $(BUILD)/synth/stages $(NUM_CORES)
+EQ_RETRY_CMD = tools/eqcheck.sh $(BUILD)/eqcheck-retry \
+               $(PNR_RETRY_DIR)/results/asap7/tcr_retry_top/base/6_final.v \
+               $(BUILD)/synth-retry/stages $(NUM_CORES) tcr_retry_top rtl/tcr_retry.f
 
 # GATE-LEVEL SIMULATION
 # The kit's cell models run without their specify blocks, from X.
