@@ -125,22 +125,31 @@ def run_time(log_dir):
     return total
 
 
+def design_of(work, platform):
+    """The one design laid out under a flow folder."""
+    found = sorted(path.name for path in (work / "reports" / platform).glob("*") if path.is_dir())
+    if len(found) != 1:
+        raise ReportError(f"{work}: {len(found)} designs under reports/{platform}, give --design")
+    return found[0]
+
+
 def main():
     parser = argparse.ArgumentParser(
         description="Prints the layout sign-off figures. Exits 2 on a missing report, "
         "section or line, and 1 on negative slack, a DRC violation or an unrouted net."
     )
-    parser.add_argument("work", type=Path, help="WORK_HOME of the layout flow")
-    parser.add_argument("--design", default="tcr_top")
+    parser.add_argument("work", type=Path, help="WORK_HOME of the layout flow, one folder per design")
+    parser.add_argument("--design", help="top module, found in the folder when left out")
     parser.add_argument("--platform", default="asap7")
     parser.add_argument("--variant", default="base")
     args = parser.parse_args()
 
-    tail = Path(args.platform) / args.design / args.variant
-    reports = args.work / "reports" / tail
-    logs = args.work / "logs" / tail
-
     try:
+        design = args.design or design_of(args.work, args.platform)
+        tail = Path(args.platform) / design / args.variant
+        reports = args.work / "reports" / tail
+        logs = args.work / "logs" / tail
+
         signoff_path = reports / "6_signoff.rpt"
         found = sections(read(signoff_path), signoff_path)
         paths = {}
@@ -167,7 +176,7 @@ def main():
         return 2
 
     misses = []
-    print(f"{'Figure':<22} {'Value':>12}  Worst path")
+    print(f"{'Figure':<22} {'Value':>12}  Worst path of {design}")
     for title, (start, end, slack) in paths.items():
         print(f"{title + ' slack':<22} {slack:>9.1f} ps  {start} -> {end}")
         if slack < 0:

@@ -23,7 +23,7 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# The reset alone, since it reaches about 33,000 flops from one port
+# The reset alone, since it reaches every flop from one port
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
     report_section $report_file "reset $check $corner"

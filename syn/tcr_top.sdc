@@ -25,6 +25,8 @@ set_false_path -from [get_ports rst_n]
 set data_outputs [get_ports {m_axis_tdata[*] m_axis_tvalid m_axis_tlast \
                              sts_fail sts_corrected[*] sts_erasures[*] sts_seq[*] sts_overrun_before \
                              evt_sync_found evt_sync_timeout evt_sector_end evt_abort evt_overrun evt_zone_error \
+                             tap_valid tap_value[*] tap_score[*] tap_cand tap_first tap_last tap_abort \
+                             tap_seq[*] tap_cap[*] \
                              prdata[*] pready pslverr}]
 set_output_delay -max 518 -clock clk $data_outputs
 set_output_delay -min -50 -clock clk $data_outputs
