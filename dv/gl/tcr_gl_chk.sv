@@ -13,7 +13,8 @@ module tcr_gl_chk
     input logic [STS_COUNT_W-1:0] sts_erasures,
     input logic [      SEQ_W-1:0] sts_seq,
     input logic                   sts_overrun_before,
-    input logic [            5:0] events
+    input logic [            5:0] events,
+    input logic [            4:0] tap_control
 );
 
   default clocking cb @(posedge clk);
@@ -46,6 +47,9 @@ module tcr_gl_chk
   a_events_known :
   assert property (checking |-> !$isunknown(events))
   else $error("evt_* unknown after reset: %b", events);
+  a_tap_known :
+  assert property (checking |-> !$isunknown(tap_control))
+  else $error("tap valid, cand, first, last or abort unknown after reset: %b", tap_control);
   a_status_known :
   assert property (checking |-> !$isunknown(
       {sts_fail, sts_corrected, sts_erasures, sts_seq, sts_overrun_before}
@@ -77,5 +81,6 @@ bind tcr_top tcr_gl_chk u_gl_chk (
     .sts_seq           (sts_seq),
     .sts_overrun_before(sts_overrun_before),
     .events            ({evt_sync_found, evt_sync_timeout, evt_sector_end,
-                         evt_abort, evt_overrun, evt_zone_error})
+                         evt_abort, evt_overrun, evt_zone_error}),
+    .tap_control       ({tap_valid, tap_cand, tap_first, tap_last, tap_abort})
 );
