@@ -2,35 +2,41 @@
 module tcr_retry_sched_chk
   import tcr_pkg::*;
   import tcr_retry_pkg::*;
-(
-    input logic                                  clk,
-    input logic                                  rst_n,
+#(
+    parameter int unsigned QUEUE_W = 2
+) (
+    input logic                                    clk,
+    input logic                                    rst_n,
     // sectors
-    input logic                                  complete,
-    input logic                                  decode_busy,
+    input logic                                    complete,
+    input logic                                    decode_busy,
+    // complete queue
+    input logic [     QUEUE_W-1:0]                 queued,
+    input logic                                    queue_pop,
+    input logic [       SLOTS-1:0][SLOT_IDX_W-1:0] queue,
     // decode jobs
-    input logic                                  decode_start,
-    input logic [  SLOT_IDX_W-1:0]               decode_slot,
-    input logic                                  decode_end,
-    input logic                                  corr_valid,
-    input logic                                  corr_ready,
-    input logic [INTERLEAVE_W-1:0]               corr_interleave,
-    input logic [    RS_POS_W-1:0]               corr_index,
-    input logic [       SYM_W-1:0]               corr_value,
-    input logic                                  corr_end,
-    input logic                                  write_done,
-    input logic                                  crc_start,
-    input logic                                  crc_done,
+    input logic                                    decode_start,
+    input logic [  SLOT_IDX_W-1:0]                 decode_slot,
+    input logic                                    decode_end,
+    input logic                                    corr_valid,
+    input logic                                    corr_ready,
+    input logic [INTERLEAVE_W-1:0]                 corr_interleave,
+    input logic [    RS_POS_W-1:0]                 corr_index,
+    input logic [       SYM_W-1:0]                 corr_value,
+    input logic                                    corr_end,
+    input logic                                    write_done,
+    input logic                                    crc_start,
+    input logic                                    crc_done,
     // trials
-    input logic                                  trial_start,
-    input logic                                  trial_done,
-    input logic [ ERASE_CNT_W-1:0]               trial_k,
-    input logic [   ERASE_MAX-1:0][RS_POS_W-1:0] erase_pos,
+    input logic                                    trial_start,
+    input logic                                    trial_done,
+    input logic [ ERASE_CNT_W-1:0]                 trial_k,
+    input logic [   ERASE_MAX-1:0][  RS_POS_W-1:0] erase_pos,
     // suspect orders
-    input logic                                  suspect_start,
-    input logic                                  suspect_done,
-    input logic                                  list_valid,
-    input logic [    RS_POS_W-1:0]               list_index
+    input logic                                    suspect_start,
+    input logic                                    suspect_done,
+    input logic                                    list_valid,
+    input logic [    RS_POS_W-1:0]                 list_index
 );
 
   localparam int unsigned TIMER_W = 16;
@@ -81,6 +87,27 @@ module tcr_retry_sched_chk
       end
     end
   end
+
+  // COMPLETE QUEUE
+  a_queue_bound :
+  assert property (disable iff (!rst_n) queued <= QUEUE_W'(SLOTS))
+  else $error("more complete sectors than slots");
+
+  a_queue_no_overflow :
+  assert property (disable iff (!rst_n) complete && !queue_pop |-> queued < QUEUE_W'(SLOTS))
+  else $error("complete with the queue full");
+
+  a_queue_no_underflow :
+  assert property (disable iff (!rst_n) queue_pop |-> queued != '0)
+  else $error("queue popped empty");
+
+  a_queue_distinct :
+  assert property (disable iff (!rst_n) queued == QUEUE_W'(SLOTS) |-> queue[0] != queue[1])
+  else $error("one slot queued twice");
+
+  a_decode_from_head :
+  assert property (disable iff (!rst_n) decode_start |-> decode_slot == queue[0] && queued != '0)
+  else $error("decode of a slot other than the queue head");
 
   // DECODE PAIRING
   a_decode_start_alone :
@@ -248,11 +275,16 @@ module tcr_retry_sched_chk
 
 endmodule
 
-bind tcr_retry_sched tcr_retry_sched_chk u_retry_sched_chk (
+bind tcr_retry_sched tcr_retry_sched_chk #(
+    .QUEUE_W(QUEUE_W)
+) u_retry_sched_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .complete       (slot.complete),
     .decode_busy    (evt.decode_busy),
+    .queued         (queued),
+    .queue_pop      (pop),
+    .queue          (queue),
     .decode_start   (wb.decode_start),
     .decode_slot    (wb.decode_slot),
     .decode_end     (wb.decode_end),
