@@ -22,7 +22,9 @@ module tcr_retry_regs
 );
 
   localparam int unsigned COUNTERS = 6;
+  localparam int unsigned COUNTER_SEL_W = $clog2(COUNTERS);
   localparam int unsigned TRIAL_IDX_W = $clog2(TABLE_ENTRIES);
+  localparam int unsigned STICKY_W = 2;
 
   // counter order, one word apart from CNT_CAPTURED
   localparam int unsigned C_CAPTURED = 0;
@@ -33,20 +35,20 @@ module tcr_retry_regs
   localparam int unsigned C_TRIALS = 5;
 
   // ACCESS DECODE
-  logic                   access;
-  logic                   aligned;
-  logic                   hit_id;
-  logic                   hit_ctrl;
-  logic                   hit_status;
-  logic                   hit_sticky;
-  logic                   hit_cfg;
-  logic                   hit_count;
-  logic                   hit_trial;
-  logic                   hit_counter;
-  logic [TRIAL_IDX_W-1:0] trial_sel;
-  logic [            2:0] counter_sel;
-  logic                   defined;
-  logic                   write;
+  logic                     access;
+  logic                     aligned;
+  logic                     hit_id;
+  logic                     hit_ctrl;
+  logic                     hit_status;
+  logic                     hit_sticky;
+  logic                     hit_cfg;
+  logic                     hit_count;
+  logic                     hit_trial;
+  logic                     hit_counter;
+  logic [  TRIAL_IDX_W-1:0] trial_sel;
+  logic [COUNTER_SEL_W-1:0] counter_sel;
+  logic                     defined;
+  logic                     write;
 
   assign access = rst_n && psel && penable;
   assign aligned = paddr[1:0] == 2'b00;
@@ -59,7 +61,7 @@ module tcr_retry_regs
   assign hit_trial = aligned && paddr[RETRY_APB_ADDR_W-1:5] == RA_TRIAL[RETRY_APB_ADDR_W-1:5];
   assign trial_sel = paddr[TRIAL_IDX_W+1:2];
   assign hit_counter = aligned && paddr >= RA_CNT_CAPTURED && paddr <= RA_CNT_TRIALS;
-  assign counter_sel = paddr[4:2];
+  assign counter_sel = paddr[COUNTER_SEL_W+1:2];
   assign defined = hit_id || hit_ctrl || hit_status || hit_sticky || hit_cfg || hit_count
       || hit_trial || hit_counter;
   assign write = access && pwrite && defined;
@@ -114,12 +116,12 @@ module tcr_retry_regs
 
   // EVENT STICKY BITS
   // An event in the cycle of a clearing write leaves its bit set.
-  logic [1:0] sticky;
-  logic [1:0] sticky_set;
-  logic [1:0] sticky_clear;
+  logic [STICKY_W-1:0] sticky;
+  logic [STICKY_W-1:0] sticky_set;
+  logic [STICKY_W-1:0] sticky_clear;
 
   assign sticky_set   = {evt.protocol, evt.overrun};
-  assign sticky_clear = (write && hit_sticky) ? pwdata[1:0] : 2'b00;
+  assign sticky_clear = (write && hit_sticky) ? pwdata[STICKY_W-1:0] : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -156,7 +158,7 @@ module tcr_retry_regs
     logic [APB_DATA_W:0] sum;
 
     assign sum = {1'b0, counter[c]} + {1'b0, amount[c]};
-    assign clear[c] = write && hit_counter && counter_sel == 3'(c);
+    assign clear[c] = write && hit_counter && counter_sel == COUNTER_SEL_W'(c);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -188,7 +190,7 @@ module tcr_retry_regs
         prdata[SLOTS] = evt.decode_busy;
       end
       if (hit_sticky) begin
-        prdata[1:0] = sticky;
+        prdata[STICKY_W-1:0] = sticky;
       end
       if (hit_cfg) begin
         prdata[MARGIN_W-1:0] = margin;
@@ -202,7 +204,7 @@ module tcr_retry_regs
         prdata[TRIAL_SUSPECT_BIT] = trial_suspect[trial_sel];
       end
       for (int c = 0; c < COUNTERS; c++) begin
-        if (hit_counter && counter_sel == 3'(c)) begin
+        if (hit_counter && counter_sel == COUNTER_SEL_W'(c)) begin
           prdata = counter[c];
         end
       end
