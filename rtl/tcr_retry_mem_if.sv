@@ -3,12 +3,12 @@ interface tcr_retry_mem_if;
   import tcr_pkg::*;
   import tcr_retry_pkg::*;
 
-  logic                                     wr_en;
-  logic [ SLOT_IDX_W-1:0]                   wr_slot;
-  logic [SLOT_ADDR_W-1:0]                   wr_addr;
-  logic [SLOT_DATA_W-1:0]                   wr_data;
-  logic [      SLOTS-1:0]                   ce;
-  logic [      SLOTS-1:0]                   we;
+  logic                                    wr_en;
+  logic [ SLOT_IDX_W-1:0]                  wr_slot;
+  logic [SLOT_ADDR_W-1:0]                  wr_addr;
+  logic [SLOT_DATA_W-1:0]                  wr_data;
+  logic [      SLOTS-1:0]                  ce;
+  logic [      SLOTS-1:0]                  we;
   logic [      SLOTS-1:0][SLOT_ADDR_W-1:0] addr;
   logic [      SLOTS-1:0][SLOT_DATA_W-1:0] wdata;
   logic [      SLOTS-1:0][SLOT_DATA_W-1:0] rdata;  // the cycle after a read

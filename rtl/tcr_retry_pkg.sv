@@ -40,7 +40,7 @@ package tcr_retry_pkg;
 
   typedef struct packed {
     logic                    fail;
-    logic                    recovered;  // a table trial was accepted, no fail
+    logic                    recovered;   // a table trial was accepted, no fail
     logic [STS_COUNT_W-1:0]  corrected;
     logic [STS_K_W-1:0]      k_total;
     logic [STS_ITER_W-1:0]   iterations;

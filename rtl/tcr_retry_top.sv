@@ -44,12 +44,12 @@ module tcr_retry_top
     output logic                        pslverr
 );
 
-  tcr_retry_cfg_if  cfg_bus ();
+  tcr_retry_cfg_if cfg_bus ();
   tcr_retry_rank_if rank_bus ();
   tcr_retry_slot_if slot_bus ();
-  tcr_retry_wb_if   wb_bus ();
-  tcr_retry_mem_if  mem_bus ();
-  tcr_retry_evt_if  evt_bus ();
+  tcr_retry_wb_if wb_bus ();
+  tcr_retry_mem_if mem_bus ();
+  tcr_retry_evt_if evt_bus ();
 
   // CAPTURE
   tcr_retry_capture u_capture (
@@ -111,20 +111,20 @@ module tcr_retry_top
 
   // REGISTERS
   tcr_retry_regs u_regs (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cfg         (cfg_bus.regs),
-      .evt         (evt_bus.regs),
-      .paddr       (paddr),
-      .psel        (psel),
-      .penable     (penable),
-      .pwrite      (pwrite),
-      .pwdata      (pwdata),
-      .pstrb       (pstrb),
-      .pprot       (pprot),
-      .prdata      (prdata),
-      .pready      (pready),
-      .pslverr     (pslverr)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .cfg    (cfg_bus.regs),
+      .evt    (evt_bus.regs),
+      .paddr  (paddr),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr)
   );
 
   assign evt_overrun  = evt_bus.overrun;
