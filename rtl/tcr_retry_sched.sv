@@ -84,10 +84,11 @@ module tcr_retry_sched
   assign count = slot.cfg[decode_slot].count > TABLE_COUNT_W'(TABLE_ENTRIES) ? ENTRY_W'(TABLE_ENTRIES)
       : ENTRY_W'(slot.cfg[decode_slot].count);
 
+  // The queue head is popped only at the decode end, so it names the slot in
+  // decode throughout.
+  assign decode_slot = queue[0];
+
   always_ff @(posedge clk) begin
-    if (state == SCH_IDLE) begin
-      decode_slot <= queue[0];
-    end
     if (state == SCH_BEGIN) begin
       slack         <= ERASE_CNT_W'(RS_PARITY) - ERASE_CNT_W'(margin);
       entries       <= count;
