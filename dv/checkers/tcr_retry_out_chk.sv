@@ -233,6 +233,10 @@ module tcr_retry_out_chk
   assert property (disable iff (!rst_n) decode_end |-> queue_count < QUEUE_COUNT_W'(SLOTS))
   else $error("decode_end with both slots already decoded");
 
+  a_queue_no_underflow :
+  assert property (disable iff (!rst_n) release_valid |-> queue_count != '0)
+  else $error("sector released with no decoded sector queued");
+
   // WORD FIFO
   a_fifo_bound :
   assert property (disable iff (!rst_n) fifo_count <= FIFO_COUNT_W'(2))
