@@ -14,7 +14,11 @@ import shutil
 import subprocess
 import sys
 
-UNITS = ["itr", "eq", "det", "sync", "moddec", "rsdec", "regs"]
+UNITS = ["itr", "eq", "det", "sync", "moddec", "rsdec", "regs",
+         "retry_capture", "retry_rank", "retry_sched", "retry_engine", "retry_suspect", "retry_out",
+         "retry_regs"]
+# Each block builds from its own top and file list.
+BUILD_TOP = {"retry": ("tcr_retry_top", "rtl/tcr_retry_sim.f")}
 HEADER = "id\tunit\tkind\tfile\told\tnew\ttest"
 WALL_LIMIT = 900  # seconds
 WAIVED = "waived: "  # a test column starting so gives the reason of a waiver
@@ -139,7 +143,8 @@ def run_one(row):
     with open(target, "w") as handle:
         handle.write(text.replace(row["old"] + "\n", row["new"] + "\n"))
     # Only a compile error counts as no build; lint warnings do not.
-    build = subprocess.run(["slang", "-q", "--top", "tcr_top", "-f", "rtl/tcr_sim.f"], cwd=work,
+    top, file_list = BUILD_TOP.get(row["unit"].split("_")[0], ("tcr_top", "rtl/tcr_sim.f"))
+    build = subprocess.run(["slang", "-q", "--top", top, "-f", file_list], cwd=work,
                            capture_output=True)
     if build.returncode != 0:
         return row, "does not build"
