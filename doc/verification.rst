@@ -579,3 +579,66 @@ reach into the bound unit by hierarchical names.
    * - ``tcr_regs_chk``
      - ``a_fv_pending_write_refused``, ``a_fv_shadow_write_taken`` and
        ``a_fv_access_time``
+
+Retry decoder
+-------------
+
+The retry decoder has its own reference model, written from the retry
+decoder specification without reading its RTL, and its own top-level
+testbench, written from the specification and the top's ports by a second
+engineer who did not read the RTL either.
+
+Model
+~~~~~
+
+``dv/model/tcr_retry_model.c`` keeps sectors as handles. A clean sector is
+random user data with its CRC and check symbols, every symbol received as
+written with score 15 and no candidate. A read sector goes through the
+channel model and the bit-exact detector chain at fixed timing (the chain of
+``make ber``), and its values, scores and candidate flags follow the
+modulation decoder's rules with ``ERASE_CFG`` at its reset value. On 40 read
+sectors they equal the twin's, erasure lists included. The trial decode is
+written from the RS decode steps 1 to 5 of the interface specification, and
+``tcr_rm_channel_fail`` uses the read channel model's own decoder, so the two
+check each other. The model's self-test in ``make test`` runs trial 0 against
+the channel decode on 160 read sectors at three caps, and the design review
+cases RT1 to RT6 with their variants.
+
+Testbench
+~~~~~~~~~
+
+The bench in ``dv/retry/`` drives the symbol ports at channel rate or denser,
+an APB4 master and an AXI4-Stream sink with random or long backpressure. Its
+scoreboard predicts capture, slots, drops, events, the overrun flag, the
+delivery order, counters, sticky bits and ``STATUS`` cycle by cycle. Every
+delivered beat and status field is compared with ``tcr_rm_decode`` on the
+symbols seen at the ports, with the configuration and cap of the sector's
+first symbol, and every sector delivered without ``sts_fail`` must equal the
+written data. The bench also checks the decode-time bound of the
+specification, the AXI4-Stream hold rules and that the outputs are quiet in
+reset. The directed sectors of the design review cases carry a status worked
+out by hand from the trial rules, which model and design both meet.
+
+``dv/retry_tests.list`` runs 33 lines: the cases RT1 to RT5 (RT6 inside
+``rt2``), table entries out of range and CAND, every window, exactly 40
+erasures, errors on pad and check symbols, every protocol error, aborts,
+overruns, backpressure beyond both slots, reset in capture and in decode, an
+access and a first symbol in the first cycle after reset, full-rate sectors,
+the enable, the registers, random read sectors at 23.30, 23.40 and 23.50 dB
+with the default table, and mixed traffic with configuration writes. One line
+starts the design from a random state.
+
+The system bench (``-b sys``) is the channel's bench with ``tcr_retry_top``
+on the tap, built with ``TCR_SYSTEM``. ``dv/sys_tests.list`` covers a sector
+that the channel fails and the retry decoder recovers, back-to-back sectors
+that the channel corrects and the retry decoder delivers equal, a channel cap
+of 20, a channel reset and tap changes in mid-sector, a fragment while the
+other slot is held, sectors at 23.3 dB and a reset of the retry decoder
+alone. Unit testbenches check the scheduler (syndromes from the bench's own
+field arithmetic, expected status worked out by hand), the rank lists
+(against a plain sort) and capture (slot words, pad, syndromes and lists
+computed in the bench).
+
+Not tested: counter saturation, an APB access whose setup phase falls in
+reset, ``CTRL.enable`` in the system bench, and the system bench on a
+netlist.
