@@ -162,6 +162,7 @@ unit-test:
 
 top-test:
 	BUILD=$(BUILD) scripts/run_tests.sh dv/tests.list
+	BUILD=$(BUILD) scripts/run_tests.sh -b retry
 	BUILD=$(BUILD) scripts/run_tests.sh -b sys
 
 # COVERAGE
