@@ -13,7 +13,7 @@ MODEL_C := $(filter-out %_selftest.c %_check.c,$(wildcard dv/model/*.c))
 
 FORMAL_JOBS ?= 3
 
-.PHONY: all lint test elab synth synth-retry pnr pnr-channel pnr-retry lec gate-level gate-level-retry mutants coverage formal formal-run model-test unit-test top-test ber ber-rtl sync-target retry-gain retry-gain-model rs-vectors zone-cases interp-table clean
+.PHONY: all lint test elab synth synth-retry pnr pnr-channel pnr-retry lec lec-retry gate-level gate-level-retry mutants coverage formal formal-run model-test unit-test top-test ber ber-rtl sync-target retry-gain retry-gain-model rs-vectors zone-cases interp-table clean
 
 all: lint test elab
 
@@ -68,8 +68,10 @@ pnr-retry: synth-retry
 
 # EQUIVALENCE
 # Needs the routed netlists of make pnr and the synthesis stages of the same RTL.
-lec:
+lec: lec-retry
 	$(EQ_CMD)
+
+lec-retry:
 	$(EQ_RETRY_CMD)
 
 # GATE-LEVEL SIMULATION
