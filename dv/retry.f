@@ -7,4 +7,5 @@ dv/checkers/tcr_retry_sched_chk.sv
 dv/checkers/tcr_retry_out_chk.sv
 dv/checkers/tcr_retry_regs_chk.sv
 dv/checkers/tcr_retry_top_chk.sv
+dv/checkers/tcr_retry_cover_chk.sv
 dv/retry/tb_retry.sv

@@ -21,5 +21,6 @@ dv/checkers/tcr_retry_sched_chk.sv
 dv/checkers/tcr_retry_out_chk.sv
 dv/checkers/tcr_retry_regs_chk.sv
 dv/checkers/tcr_retry_top_chk.sv
+dv/checkers/tcr_retry_cover_chk.sv
 dv/tb/tcr_tb_sys_pkg.sv
 -f dv/tb.f
