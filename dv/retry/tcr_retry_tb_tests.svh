@@ -171,6 +171,34 @@ task automatic finish_test();
   $finish;
 endtask
 
+// GF(2^10) ARITHMETIC
+function automatic int gf_times_alpha(int a);
+  a = a << 1;
+  return (a & 'h400) != 0 ? a ^ 'h409 : a;
+endfunction
+
+function automatic int gf_mul(int a, int b);
+  int product = 0;
+  for (int i = 0; i < SYM_W; i++) begin
+    if (b[i]) product ^= a;
+    a = gf_times_alpha(a);
+  end
+  return product;
+endfunction
+
+// Generator of the RS code, coefficient of x^i at index i, for sectors that
+// hold a codeword of the lowest weight.
+function automatic void rs_generator(output int g[RS_PARITY + 1]);
+  int root = 1;
+  foreach (g[i]) g[i] = 0;
+  g[0] = 1;
+  for (int r = 1; r <= RS_PARITY; r++) begin
+    root = gf_times_alpha(root);
+    for (int i = r; i > 0; i--) g[i] = g[i-1] ^ gf_mul(g[i], root);
+    g[0] = gf_mul(g[0], root);
+  end
+endfunction
+
 // SECTOR BUILDERS
 // Trial 0 miscorrects interleave 0 (40 candidates, an error outside them).
 // The reopened interleave is recovered by a plain k = 30 trial, or, with
@@ -241,6 +269,45 @@ function automatic int build_easy(int sector_seed, int per_interleave = 4);
   int h = new_clean(sector_seed);
   for (int u = 0; u < INTERLEAVES; u++)
     for (int e = 0; e < per_interleave; e++) corrupt(h, pos(u, rng.below(860)));
+  return h;
+endfunction
+
+// Interleave 0 as in rt1, provisional after a miscorrection and recovered by
+// plain k = 32 in the second pass. Interleave 1 holds x^400 g(x) on three of
+// its 41 positions and has the other 38 as candidates, so trial 0 lands on
+// the wrong codeword with 2d - k = 38 and is accepted outright. The CRC then
+// fails again after the second pass.
+function automatic int build_reopen_crc(int sector_seed);
+  int h = new_clean(sector_seed);
+  int g[RS_PARITY + 1];
+  for (int i = 0; i < 40; i++) begin
+    mark(h, pos(0, 10 * i + 3), 0, 1'b1);
+    if (i < 5) corrupt(h, pos(0, 10 * i + 3));
+  end
+  corrupt(h, pos(0, 500));
+  rs_generator(g);
+  foreach (g[i]) begin
+    int j = RS_N - 1 - (400 + i);
+    if (i < 3) corrupt(h, pos(1, j), g[i]);
+    else mark(h, pos(1, j), 0, 1'b1);
+  end
+  return h;
+endfunction
+
+// Interleaves 0 to 2 correct 15 errors each at their own indices, which gives
+// interleave 3 90 suspects at window 3. Its 25 errors lie on the 26 lowest
+// suspects, so only the suspect entry k = 36 accepts it.
+function automatic int build_suspect_cap(int sector_seed);
+  int h = new_clean(sector_seed);
+  int errors = 0;
+  for (int u = 0; u < 3; u++)
+    for (int i = 0; i < 15; i++) corrupt(h, pos(u, 20 * i + 100 + 5 * u));
+  for (int i = 0; i < 5 && errors < 25; i++)
+    for (int u = 0; u < 3 && errors < 25; u++)
+      for (int j = 20 * i + 99 + 5 * u; j <= 20 * i + 100 + 5 * u && errors < 25; j++) begin
+        corrupt(h, pos(3, j));
+        errors++;
+      end
   return h;
 endfunction
 
@@ -918,6 +985,26 @@ task automatic test_retry_gain();
            snr, sectors, scoreboard.channel_failures, scoreboard.failed, scoreboard.worst_latency);
 endtask
 
+task automatic test_reopen_crc();
+  send(play_of(build_reopen_crc(seed * 10 + 1)));
+  wait_played();
+  // the same with the reopened interleave left open
+  reg_write(RA_TRIAL_COUNT, 0);
+  send(play_of(build_reopen_crc(seed * 10 + 2)));
+  wait_played();
+  default_table();
+endtask
+
+task automatic test_suspect_cap();
+  set_cfg(int'(MARGIN_DEFAULT), 3);
+  send(play_of(build_suspect_cap(seed * 10 + 1)));
+  send(play_of(build_suspect_cap(seed * 10 + 2), 40, PACE_CHANNEL));
+  wait_played();
+  // at window 1 the same sector has 30 suspects
+  set_cfg(int'(MARGIN_DEFAULT), 1);
+  send(play_of(build_suspect_cap(seed * 10 + 3)));
+endtask
+
 task automatic run_test();
   case (test_name)
     "random_snr_high": test_random(SNR_HIGH, 10, 1'b0);
@@ -945,6 +1032,8 @@ task automatic run_test();
     "enable": test_enable();
     "registers": test_registers();
     "retry_gain": test_retry_gain();
+    "reopen_crc": test_reopen_crc();
+    "suspect_cap": test_suspect_cap();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 endtask
