@@ -41,12 +41,15 @@ def prove(row, build, file_list):
     # mutated copy
     with open(row["file"]) as handle:
         text = handle.read()
-    if text.count(row["old"] + "\n") != 1:
+    lines = text.split("\n")
+    hits = [number for number, line in enumerate(lines) if line == row["old"]]
+    if len(hits) != 1:
         print(f"{row['id']}: line not found once in {row['file']}")
         return False
+    lines[hits[0]] = row["new"]
     copy = os.path.join(work, os.path.basename(row["file"]))
     with open(copy, "w") as handle:
-        handle.write(text.replace(row["old"] + "\n", row["new"] + "\n"))
+        handle.write("\n".join(lines))
 
     # file lists
     with open(file_list) as handle:
@@ -81,7 +84,10 @@ def main():
     missing = [name for name in args.ids if name not in rows]
     if missing:
         sys.exit(f"no such rows: {' '.join(missing)}")
-    results = [prove(rows[name], args.build, args.files) for name in args.ids]
+    # Each block's mutants build from its own file list.
+    results = [prove(rows[name], args.build,
+                     "rtl/tcr_retry.f" if rows[name]["unit"].startswith("retry_") else args.files)
+               for name in args.ids]
     sys.exit(0 if all(results) else 1)
 
 

@@ -23,6 +23,9 @@ HEADER = "id\tunit\tkind\tfile\told\tnew\ttest"
 WALL_LIMIT = 900  # seconds
 WAIVED = "waived: "  # a test column starting so gives the reason of a waiver
 MAX_WAIVED = 2
+# A row proved equivalent to the original names its proof, which make formal
+# runs; it is no waiver.
+EQUIVALENT = "equivalent: "
 
 # Fault operators, tried in this order on a drawn line.
 OPERATORS = [
@@ -122,9 +125,12 @@ def draw(args):
     data = [item for item in pool if item[1] == "data"]
     half = args.count // 2
     picked = shuf(control, half, args.seed) + shuf(data, args.count - half, args.seed + 1)
+    # Rows that left the table keep their ids unused.
+    last = max((int(row["id"][1:]) for row in rows), default=0)
     for unit, kind, path, text in picked:
         new, _ = mutate(text)
-        rows.append({"id": f"M{len(rows) + 1:02d}", "unit": unit, "kind": kind, "file": path,
+        last += 1
+        rows.append({"id": f"M{last:02d}", "unit": unit, "kind": kind, "file": path,
                      "old": text, "new": new, "test": args.test_for.get(unit, "top")})
     write_table(args.table, rows)
 
@@ -132,16 +138,21 @@ def draw(args):
 def run_one(row):
     if row["test"].startswith(WAIVED):
         return row, "waived"
+    if row["test"].startswith(EQUIVALENT):
+        return row, "proved equivalent"
     work = os.path.abspath(os.path.join(os.environ.get("BUILD", "build"), "mutants", row["id"]))
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(".", work, ignore=shutil.ignore_patterns("build", ".git"))
     target = os.path.join(work, row["file"])
     with open(target) as handle:
-        text = handle.read()
-    if text.count(row["old"] + "\n") != 1:
+        lines = handle.read().split("\n")
+    # Whole lines only, since a drawn line can also end a line indented deeper.
+    hits = [number for number, line in enumerate(lines) if line == row["old"]]
+    if len(hits) != 1:
         return row, "line gone"
+    lines[hits[0]] = row["new"]
     with open(target, "w") as handle:
-        handle.write(text.replace(row["old"] + "\n", row["new"] + "\n"))
+        handle.write("\n".join(lines))
     # Only a compile error counts as no build; lint warnings do not.
     top, file_list = BUILD_TOP.get(row["unit"].split("_")[0], ("tcr_top", "rtl/tcr_sim.f"))
     build = subprocess.run(["slang", "-q", "--top", top, "-f", file_list], cwd=work,
@@ -175,8 +186,8 @@ def run(args):
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, verdict in pool.map(run_one, chosen):
             print(f"{row['id']} {row['unit']} {row['kind']} {row['file']}: {verdict}", flush=True)
-            failed += verdict not in ("killed", "waived")
-    print(f"{len(chosen) - failed} of {len(chosen)} mutants killed or waived")
+            failed += verdict not in ("killed", "waived", "proved equivalent")
+    print(f"{len(chosen) - failed} of {len(chosen)} mutants killed, proved equivalent or waived")
     sys.exit(1 if failed else 0)
 
 

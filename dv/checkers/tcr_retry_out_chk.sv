@@ -45,6 +45,8 @@ module tcr_retry_out_chk
     input logic                     op_busy,
     input logic                     crc_rd_en,
     input logic                     head_fetch,
+    input logic                     head_fetch_issue,
+    input logic                     head_fetch_pend,
     input logic                     head_valid,
     input logic [ FIFO_COUNT_W-1:0] fifo_count,
     input logic                     fifo_push,
@@ -208,6 +210,12 @@ module tcr_retry_out_chk
       && !entry_valid && !crc_rd_en && !head_fetch)
   else $error("decode_end with slot work outstanding");
 
+  // A first-word read is pending only the cycle after it was issued, the
+  // first cycle after reset included.
+  a_head_pending :
+  assert property (rst_n && head_fetch_pend |-> $past(head_fetch_issue))
+  else $error("first-word read pending without its issue");
+
   a_head_free :
   assert property (disable iff (!rst_n) decode_start |-> !head_valid || queue_count == '0)
   else $error("decode_start while the first word of a waiting sector is held");
@@ -313,6 +321,8 @@ bind tcr_retry_out tcr_retry_out_chk u_out_chk (
     .op_busy           (op_en),
     .crc_rd_en         (crc_rd_en),
     .head_fetch        (head_fetch),
+    .head_fetch_issue  (head_fetch_issue),
+    .head_fetch_pend   (head_fetch_pend),
     .head_valid        (head_valid),
     .fifo_count        (fifo_count),
     .fifo_push         (push),
