@@ -184,7 +184,7 @@ mutants:
 # M18 of the mutant table proved equivalent alongside. A short TMPDIR keeps
 # ABC from hanging when TERM is unset.
 FORMAL_DIR = $(abspath $(BUILD))/formal
-FORMAL_RUNS = $(basename $(notdir $(wildcard formal/*.sby))) mutant-M18
+FORMAL_RUNS = $(basename $(notdir $(wildcard formal/*.sby))) mutant-M18 mutant-M49
 
 formal:
 	mkdir -p $(FORMAL_DIR)
