@@ -181,8 +181,8 @@ mutants:
 
 # FORMAL
 # Every proof in formal/ runs in its own folder, FORMAL_JOBS at a time, with
-# M18 of the mutant table proved equivalent alongside. A short TMPDIR keeps
-# ABC from hanging when TERM is unset.
+# M18 and M49 of the mutant table proved equivalent alongside. A short TMPDIR
+# keeps ABC from hanging when TERM is unset.
 FORMAL_DIR = $(abspath $(BUILD))/formal
 FORMAL_RUNS = $(basename $(notdir $(wildcard formal/*.sby))) mutant-M18 mutant-M49
 
