@@ -528,7 +528,9 @@ update's amount, so no event is lost.
 ``EVT_STICKY`` bits are set at the edge that ends the event pulse. A W1C write
 that completes in the cycle of a new event leaves the bit set. ``STATUS``
 shows the state in the cycle of the read access, and a slot is busy in it
-from the cycle of its first symbol. ``prdata`` is 0 outside a read access.
+from the cycle of its first symbol. The decode busy bit is set while a decode
+runs, and its first and last cycles around the decode's start and end are not
+specified. ``prdata`` is 0 outside a read access.
 
 Default table
 ~~~~~~~~~~~~~
