@@ -33,6 +33,7 @@
 #define TCR_RETRY_EVT_PROTOCOL     (1u << 1)
 
 /* RETRY_CFG */
+#define TCR_RETRY_CFG_RESET        0x102u
 #define TCR_RETRY_MARGIN_SHIFT     0
 #define TCR_RETRY_MARGIN_MASK      (0xFu << 0)
 #define TCR_RETRY_WINDOW_SHIFT     8
@@ -40,11 +41,16 @@
 
 /* TRIAL_COUNT */
 #define TCR_RETRY_COUNT_MASK       0xFu
+#define TCR_RETRY_COUNT_RESET      0x8u
 
 /* TRIAL */
 #define TCR_RETRY_TRIAL_K_SHIFT    0
 #define TCR_RETRY_TRIAL_K_MASK     (0x3Fu << 0)
 #define TCR_RETRY_TRIAL_K_CAND     63u
 #define TCR_RETRY_TRIAL_SUSPECT    (1u << 8)
+
+/* TRIAL reset values, entries 0 to 7 */
+#define TCR_RETRY_TRIAL_RESET \
+  { 0x020u, 0x018u, 0x010u, 0x008u, 0x000u, 0x124u, 0x114u, 0x108u }
 
 #endif
