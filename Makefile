@@ -44,7 +44,9 @@ synth-retry:
 # LAYOUT
 # Every run starts from a clean folder, because the flow keeps results of
 # earlier netlists that make would not redo. The two blocks have their own
-# folders, so make -j2 pnr lays them out side by side.
+# folders, so pnr-channel and pnr-retry can run at once as separate make
+# calls. Run them without -j, under which the flow stopped with no rule for
+# its floorplan SDC.
 PNR_DIR       := $(BUILD)/pnr
 PNR_RETRY_DIR := $(BUILD)/pnr-retry
 NUM_CORES     ?= $(shell nproc)
