@@ -35,6 +35,17 @@ module tcr_retry_sched_chk
     // suspect orders
     input logic                                    suspect_start,
     input logic                                    suspect_done,
+    input logic [    RANK_LEN-1:0][  RS_POS_W-1:0] suspect_order,
+    // passes, iterations and turns
+    input logic                                    turn_start,
+    input logic                                    turn_end,
+    input logic                                    iteration_start,
+    input logic                                    first_pass,
+    input logic                                    first_iteration,
+    input logic [ INTERLEAVES-1:0]                 open,
+    input logic [             3:0]                 entries,
+    input logic [TABLE_ENTRIES-1:0]                table_suspect,
+    input logic                                    job_start,
     input logic                                    list_valid,
     input logic [    RS_POS_W-1:0]                 list_index
 );
@@ -246,6 +257,21 @@ module tcr_retry_sched_chk
   assert property (disable iff (!rst_n) list_valid |-> listed < LIST_W'(SUSPECT_MAX))
   else $error("suspect list longer than %0d", SUSPECT_MAX);
 
+  function automatic logic all_distinct(input logic [RANK_LEN-1:0][RS_POS_W-1:0] order);
+    all_distinct = 1'b1;
+    for (int i = 0; i < RANK_LEN; i++) begin
+      for (int j = i + 1; j < RANK_LEN; j++) begin
+        if (order[i] == order[j]) begin
+          all_distinct = 1'b0;
+        end
+      end
+    end
+  endfunction
+
+  a_order_distinct :
+  assert property (disable iff (!rst_n) suspect_done |-> all_distinct(suspect_order))
+  else $error("suspect order holds an index twice");
+
   a_list_in_range :
   assert property (disable iff (!rst_n) list_valid |-> list_index < RS_POS_W'(RS_N))
   else $error("suspect index %0d out of range", list_index);
@@ -273,7 +299,90 @@ module tcr_retry_sched_chk
       start_waiting |-> start_cycles <= TIMER_W'(DECODE_START_MAX))
   else $error("complete sector waiting %0d cycles for its decode", start_cycles);
 
+  // WORK PER DECODE
+  // A turn runs trial 0 in the first iteration of the first pass, the table
+  // in the first iteration of a pass and its suspect entries later, and forms
+  // one suspect order at most. These give the pass and decode bounds of the
+  // specification's timing section.
+  localparam int unsigned COUNT_W = 8;
+
+  logic [COUNT_W-1:0] turn_trials;
+  logic [COUNT_W-1:0] turn_orders;
+  logic [COUNT_W-1:0] pass_iterations;
+  logic [COUNT_W-1:0] iterations_before;
+  logic [COUNT_W-1:0] passes;
+  logic [COUNT_W-1:0] jobs;
+  logic [COUNT_W-1:0] crc_passes;
+  logic [COUNT_W-1:0] turn_bound;
+  logic [COUNT_W-1:0] suspects;
+  logic [COUNT_W-1:0] open_count;
+  logic               first_pass_q;
+  logic               pass_change;
+
+  always_comb begin
+    suspects = '0;
+    for (int i = 0; i < TABLE_ENTRIES; i++) begin
+      if (i < int'(entries) && table_suspect[i]) begin
+        suspects++;
+      end
+    end
+    open_count = COUNT_W'($countones(open));
+  end
+
+  assign turn_bound = COUNT_W'(first_pass && first_iteration)
+      + (first_iteration ? COUNT_W'(entries) : suspects);
+  assign pass_change = first_pass_q && !first_pass;
+  assign iterations_before = pass_change ? '0 : pass_iterations;
+
+  always_ff @(posedge clk) begin
+    first_pass_q <= first_pass;
+    if (!rst_n || decode_start) begin
+      turn_trials     <= '0;
+      turn_orders     <= '0;
+      pass_iterations <= '0;
+      passes          <= COUNT_W'(1);
+      jobs            <= '0;
+      crc_passes      <= '0;
+    end else begin
+      if (turn_start || turn_end) begin
+        turn_trials <= '0;
+        turn_orders <= '0;
+      end else begin
+        turn_trials <= turn_trials + COUNT_W'(trial_start);
+        turn_orders <= turn_orders + COUNT_W'(suspect_start);
+      end
+      if (pass_change) begin
+        pass_iterations <= COUNT_W'(iteration_start);
+        passes          <= passes + COUNT_W'(1);
+      end else if (iteration_start) begin
+        pass_iterations <= pass_iterations + COUNT_W'(1);
+      end
+      jobs       <= jobs + COUNT_W'(job_start);
+      crc_passes <= crc_passes + COUNT_W'(crc_start);
+    end
+  end
+
+  a_turn_trials :
+  assert property (disable iff (!rst_n) decode_busy && !decode_start |-> turn_trials <= turn_bound)
+  else $error("turn ran %0d trials, more than %0d", turn_trials, turn_bound);
+
+  a_turn_orders :
+  assert property (disable iff (!rst_n) decode_busy && !decode_start |-> turn_orders <= COUNT_W'(1))
+  else $error("turn formed more than one suspect order");
+
+  a_pass_iterations :
+  assert property (disable iff (!rst_n) decode_busy && !decode_start && iteration_start
+      |-> open_count + iterations_before <= COUNT_W'(INTERLEAVES))
+  else $error("iteration %0d of a pass with %0d interleaves open", iterations_before + 1, open_count);
+
+  a_passes :
+  assert property (disable iff (!rst_n) decode_busy && !decode_start
+      |-> passes + COUNT_W'(pass_change) <= COUNT_W'(2) && jobs <= COUNT_W'(3)
+          && crc_passes <= COUNT_W'(2))
+  else $error("decode beyond two passes, three write jobs or two CRC passes");
+
 endmodule
+
 
 bind tcr_retry_sched tcr_retry_sched_chk #(
     .QUEUE_W(QUEUE_W)
@@ -303,6 +412,16 @@ bind tcr_retry_sched tcr_retry_sched_chk #(
     .erase_pos      (erase_pos),
     .suspect_start  (suspect_start),
     .suspect_done   (suspect_done),
+    .suspect_order  (suspect_order),
+    .turn_start     (state == SCH_TURN),
+    .turn_end       (state == SCH_NEXT),
+    .iteration_start(state == SCH_ITERATION),
+    .first_pass     (first_pass),
+    .first_iteration(first_iteration),
+    .open           (open),
+    .entries        (entries),
+    .table_suspect  (table_suspect),
+    .job_start      (job_start),
     .list_valid     (u_suspect.list_valid),
     .list_index     (u_suspect.list_index)
 );

@@ -6,9 +6,15 @@ module tcr_retry_top_chk
     input logic                        clk,
     input logic                        rst_n,
     input logic                        m_axis_tvalid,
+    input logic                        m_axis_tready,
+    input logic                        m_axis_tlast,
+    input logic       [     SEQ_W-1:0] sts_seq,
     // slots
     input logic       [     SLOTS-1:0] busy,
     input logic                        captured,
+    input logic       [SLOT_IDX_W-1:0] captured_slot,
+    input logic       [     SLOTS-1:0][SEQ_W-1:0] slot_seq,
+    input logic       [SLOT_IDX_W-1:0] out_slot,
     input logic                        complete,
     input logic       [SLOT_IDX_W-1:0] complete_slot,
     input retry_cfg_t [     SLOTS-1:0] slot_cfg,
@@ -151,6 +157,23 @@ module tcr_retry_top_chk
 
   assign other = ~decode_slot;
 
+  // A sector whose last symbol completed it holds its slot until it is complete.
+  logic [SLOTS-1:0] finishing;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      finishing <= '0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (captured && captured_slot == SLOT_IDX_W'(s)) begin
+          finishing[s] <= 1'b1;
+        end else if (complete && complete_slot == SLOT_IDX_W'(s)) begin
+          finishing[s] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // RESET
   a_tvalid_reset :
   assert property (!rst_n |-> !m_axis_tvalid)
@@ -177,6 +200,27 @@ module tcr_retry_top_chk
         |-> busy[s])
     else $error("slot %0d freed before its sector left", s);
   end
+
+  for (genvar s = 0; s < SLOTS; s++) begin : g_finishing
+    a_finishing_held :
+    assert property (disable iff (!rst_n) finishing[s] |-> busy[s])
+    else $error("slot %0d freed between the last symbol and the completion of its sector", s);
+  end
+
+  a_captured_owner :
+  assert property (disable iff (!rst_n) captured |-> state[captured_slot] == SLOT_CAPTURE
+      && !finishing[captured_slot])
+  else $error("sector completed in slot %0d, which holds no sector in capture", captured_slot);
+
+  a_release_tlast :
+  assert property (disable iff (!rst_n) release_valid == (m_axis_tvalid && m_axis_tready
+      && m_axis_tlast))
+  else $error("slot release other than with an accepted tlast beat");
+
+  a_output_owner :
+  assert property (disable iff (!rst_n) m_axis_tvalid |-> state[out_slot] == SLOT_DECODED
+      && sts_seq == slot_seq[out_slot])
+  else $error("beat of slot %0d, which holds no decoded sector, or with another sequence", out_slot);
 
   a_complete_owner :
   assert property (disable iff (!rst_n) complete |-> state[complete_slot] == SLOT_CAPTURE)
@@ -230,8 +274,14 @@ bind tcr_retry_top tcr_retry_top_chk u_top_chk (
     .clk          (clk),
     .rst_n        (rst_n),
     .m_axis_tvalid(m_axis_tvalid),
+    .m_axis_tready(m_axis_tready),
+    .m_axis_tlast (m_axis_tlast),
+    .sts_seq      (sts_seq),
     .busy         (slot_bus.busy),
     .captured     (evt_bus.captured),
+    .captured_slot(u_capture.cur_slot),
+    .slot_seq     (slot_bus.seq),
+    .out_slot     (u_out.out_slot),
     .complete     (slot_bus.complete),
     .complete_slot(slot_bus.complete_slot),
     .slot_cfg     (slot_bus.cfg),
