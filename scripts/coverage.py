@@ -11,7 +11,9 @@ import sys
 import time
 
 UNITS = ["itr", "eq", "det", "sync", "moddec", "rsdec", "regs"]
-COVER_SCOPE = "u_cover_chk."
+BLOCKS = ["channel", "retry"]
+COVER_CHECKERS = {"channel": "u_cover_chk", "retry": "u_retry_cover_chk"}
+TARGET = 90.0
 # Small C++ files keep every core of the build busy; the RS decoder testbench
 # otherwise spends minutes in one file.
 VERILATOR = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "--coverage-line", "--coverage-user",
@@ -102,8 +104,15 @@ def excluded(entry, fields):
     return lines is None or int(fields.get("l", 0)) in lines
 
 
+def block_of(path):
+    name = os.path.basename(path)
+    return "retry" if name.startswith("tcr_retry_") or name == "tcr_tap.sv" else "channel"
+
+
 def unit_of(path):
     name = os.path.basename(path)
+    if block_of(path) == "retry":
+        return name[len("tcr_"):-len(".sv")]
     for unit in UNITS:
         if name == f"tcr_{unit}.sv" or name.startswith(f"tcr_{unit}_"):
             return unit
@@ -127,11 +136,39 @@ def percent(hit, total):
     return f"{100.0 * hit / total:5.1f}%" if total else "    -"
 
 
+def cover_name(scope, block):
+    parts = scope.split(".")
+    checker = COVER_CHECKERS[block]
+    if checker in parts[:-1]:
+        return ".".join(parts[parts.index(checker) + 1:])
+    return None
+
+
+def read_list(path, bench):
+    runs = []
+    for number, line in enumerate(open(path), 1):
+        words = line.split()
+        if not words or words[0].startswith("#"):
+            continue
+        if len(words) < 2 or not words[1].isdigit():
+            fail(f"{path}:{number}: no seed")
+        marks = words[2:]
+        for mark in marks:
+            if mark not in ("known", "random-start"):
+                fail(f"{path}:{number}: unknown mark {mark}")
+        if "known" in marks:
+            print(f"not run: {bench} {words[0]} seed {words[1]} (listed as a known failure)")
+            continue
+        runs.append((bench, words[0], words[1], "random-start" in marks))
+    if not runs:
+        fail(f"{path} holds no test")
+    return runs
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
-    parser.add_argument("--list", default="dv/tests.list")
     parser.add_argument("--exclusions", default="dv/coverage_exclusions.txt")
     parser.add_argument("--unit-seeds", default="1 2 3")
     parser.add_argument("--timeout", type=int, default=900)
@@ -165,11 +202,22 @@ def main():
         fail("model archive not written")
 
     # BUILDS
-    builds = {"top": (["--top-module", "tb", "-f", "rtl/tcr_sim.f", "-f", "dv/tb.f", archive, "-LDFLAGS", "-lm"],
-                      "tb")}
-    for unit_list in sorted(glob.glob("dv/unit/*/*.f")):
+    # The channel, retry and system benches run their own test lists. The
+    # system bench holds both blocks and both cover checkers.
+    model = [archive, "-LDFLAGS", "-lm"]
+    builds = {
+        "channel": (["--top-module", "tb", "-f", "rtl/tcr_sim.f", "-f", "dv/tb.f"] + model, "tb"),
+        "retry": (["--top-module", "tb_retry", "-f", "rtl/tcr_retry_sim.f", "-f", "dv/retry.f"] + model,
+                  "tb_retry"),
+        "sys": (["--top-module", "tb", "-f", "rtl/tcr_sim.f", "-f", "dv/sys.f"] + model, "tb"),
+    }
+    lists = {"channel": "dv/tests.list", "retry": "dv/retry_tests.list", "sys": "dv/sys_tests.list"}
+    unit_lists = sorted(glob.glob("dv/unit/*/*.f"))
+    if not unit_lists:
+        fail("no unit testbench under dv/unit")
+    for unit_list in unit_lists:
         name = os.path.basename(unit_list)[:-2]
-        builds[name] = (["--top-module", f"tcr_{name}_tb", "-f", unit_list], f"tcr_{name}_tb")
+        builds["unit_" + name] = (["--top-module", f"tcr_{name}_tb", "-f", unit_list], f"tcr_{name}_tb")
 
     def build(name):
         options, top = builds[name]
@@ -188,48 +236,63 @@ def main():
     print(f"builds done in {time.time() - started:.0f} s")
 
     # RUNS
+    # Long runs go first so that they do not end the regression alone.
     runs = []
-    for line in open(args.list):
-        words = line.split()
-        if not words or words[0].startswith("#"):
-            continue
-        if "known" in words[2:]:
-            print(f"not run: {words[0]} seed {words[1]} (listed as a known failure)")
-            continue
-        runs.append(("top", words[0], words[1]))
+    for bench, path in lists.items():
+        runs += read_list(path, bench)
     for name in builds:
-        if name != "top":
-            runs += [(name, name, seed) for seed in args.unit_seeds.split()]
+        if name.startswith("unit_"):
+            runs += [(name, name[len("unit_"):], seed, False) for seed in args.unit_seeds.split()]
+    stems = [f"{bench}.{test}.{seed}" for bench, test, seed, _ in runs]
+    if len(set(stems)) != len(stems):
+        fail("a test and seed is listed twice")
+    durations = {}
+    timing = os.path.join(root, "durations.txt")
+    if os.path.exists(timing):
+        for line in open(timing):
+            words = line.split()
+            if len(words) == 2:
+                durations[words[0]] = float(words[1])
+    runs.sort(key=lambda item: -durations.get(f"{item[0]}.{item[1]}.{item[2]}", 1e9))
 
     def run(item):
-        build_name, test, seed = item
-        binary = os.path.join(root, "obj", build_name, "V" + builds[build_name][1])
-        stem = os.path.join(root, "runs", f"{test}.{seed}")
+        bench, test, seed, random_start = item
+        binary = os.path.join(root, "obj", bench, "V" + builds[bench][1])
+        stem = os.path.join(root, "runs", f"{bench}.{test}.{seed}")
         command = [binary, f"+verilator+coverage+file+{stem}.dat", f"+verilator+seed+{seed}",
                    "+verilator+error+limit+20"]
-        if build_name == "top":
+        if bench in lists:
             command += [f"+TEST={test}", f"+SEED={seed}"]
+        if random_start:
+            command += ["+verilator+rand+reset+2"]
         begin = time.time()
         status = run_logged(command, stem + ".log", args.timeout)
+        took = time.time() - begin
         text = open(stem + ".log", errors="replace").read()
-        if build_name == "top":
-            passed = status == 0 and f"TEST {test} SEED {seed} PASSED" in text and \
+        if bench in lists:
+            passed = status == 0 and re.search(rf"^TEST {re.escape(test)} SEED {seed} PASSED", text, re.M) and \
                 not re.search(r"^tcr_twin: ", text, re.M)
         else:
             passed = status == 0 and re.search(r": \d+ passed, 0 failed", text) is not None
         if passed and not os.path.exists(stem + ".dat"):
-            return False, f"FAIL {test} seed {seed}: no coverage data"
+            return False, took, f"FAIL {bench} {test} seed {seed}: no coverage data"
         verdict = "PASS" if passed else "FAIL"
-        return passed, f"{verdict} {test} seed {seed} ({time.time() - begin:.0f} s)" + \
+        return bool(passed), took, f"{verdict} {bench} {test} seed {seed} ({took:.0f} s)" + \
             ("" if passed else f", see {stem}.log")
 
     failures = 0
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        for passed, message in pool.map(run, runs):
-            print(message)
-            failures += not passed
+        results = list(pool.map(run, runs))
+    for item, (passed, took, message) in zip(runs, results):
+        print(message)
+        failures += not passed
+        durations[f"{item[0]}.{item[1]}.{item[2]}"] = took
+    with open(timing, "w") as out:
+        for stem, took in sorted(durations.items()):
+            out.write(f"{stem} {took:.0f}\n")
     if failures:
         fail(f"{failures} of {len(runs)} runs failed")
+    print(f"runs done in {time.time() - started:.0f} s")
 
     # MERGE
     report = os.path.join(root, "report")
@@ -254,51 +317,71 @@ def main():
     for entry in exclusions:
         if entry[0] not in used:
             fail(f"exclusion {entry[0]} matches no coverage point")
-    if not kept:
-        fail("no coverage point of the RTL in the data")
-    groups = {unit: [p for p in kept if unit_of(p[1]["f"]) == unit] for unit in UNITS + ["top"]}
-    groups["total"] = kept
-    print(f"\n{'Unit':8} {'Lines':>16} {'':6} {'Branches':>16}")
-    for unit, selected in groups.items():
-        if not selected:
-            continue
-        dat = os.path.join(report, f"{unit}.dat")
-        write_points(dat, selected)
-        figures = summary(dat, os.path.join(report, f"{unit}.txt"))
-        line_hit, line_total = figures["line"]
-        branch_hit, branch_total = figures["branch"]
-        print(f"{unit:8} {line_hit:7}/{line_total:<7} {percent(line_hit, line_total)} "
-              f"{branch_hit:7}/{branch_total:<7} {percent(branch_hit, branch_total)}")
-    annotate_log = os.path.join(report, "annotate.log")
-    if run_logged(["verilator_coverage", "--annotate", os.path.join(report, "annotated"), "--annotate-min", "1",
-                   os.path.join(report, "total.dat")], annotate_log) != 0:
-        fail(f"annotation failed, see {annotate_log}")
-    print(f"annotated sources in {os.path.join(report, 'annotated')}")
+    short = []
+    for block in BLOCKS:
+        selected_block = [p for p in kept if block_of(p[1]["f"]) == block]
+        if not selected_block:
+            fail(f"no coverage point of the {block} RTL in the data")
+        units = sorted({unit_of(p[1]["f"]) for p in selected_block},
+                       key=lambda unit: ((UNITS + [unit]).index(unit), unit))
+        groups = {unit: [p for p in selected_block if unit_of(p[1]["f"]) == unit] for unit in units}
+        groups["total"] = selected_block
+        print(f"\n{block.capitalize() + ' unit':16} {'Lines':>16} {'':6} {'Branches':>16}")
+        for unit, selected in groups.items():
+            dat = os.path.join(report, f"{block}_{unit}.dat")
+            write_points(dat, selected)
+            figures = summary(dat, os.path.join(report, f"{block}_{unit}.txt"))
+            line_hit, line_total = figures["line"]
+            branch_hit, branch_total = figures["branch"]
+            print(f"{unit:16} {line_hit:7}/{line_total:<7} {percent(line_hit, line_total)} "
+                  f"{branch_hit:7}/{branch_total:<7} {percent(branch_hit, branch_total)}")
+        for kind in ("line", "branch"):
+            hit, total = figures[kind]
+            if not total or 100.0 * hit < TARGET * total:
+                short.append(f"{block} {kind} coverage {percent(hit, total).strip()} is below {TARGET:.0f}%")
+        annotated = os.path.join(report, "annotated", block)
+        os.makedirs(annotated)
+        annotate_log = os.path.join(report, f"annotate_{block}.log")
+        if run_logged(["verilator_coverage", "--annotate", annotated, "--annotate-min", "1",
+                       os.path.join(report, f"{block}_total.dat")], annotate_log) != 0:
+            fail(f"annotation failed, see {annotate_log}")
+        print(f"annotated sources in {annotated}")
 
     # COVER POINTS
-    cover = {}
+    cover = {block: {} for block in BLOCKS}
     for _, fields, count in points:
-        scope = fields.get("h", "")
-        if fields.get("page", "").startswith("v_user") and COVER_SCOPE in scope:
-            name = scope.split(COVER_SCOPE, 1)[1]
-            cover[name] = cover.get(name, 0) + count
-    if not cover:
-        fail("no cover point of the cover checker in the data")
+        if not fields.get("page", "").startswith("v_user"):
+            continue
+        for block in BLOCKS:
+            name = cover_name(fields.get("h", ""), block)
+            if name:
+                cover[block][name] = cover[block].get(name, 0) + count
     hit_by = {}
     for path in data:
         test = os.path.basename(path)[:-4]
         for _, fields, count in read_points(path):
-            scope = fields.get("h", "")
-            if count and fields.get("page", "").startswith("v_user") and COVER_SCOPE in scope:
-                hit_by.setdefault(scope.split(COVER_SCOPE, 1)[1], []).append(test)
-    print(f"\n{'Cover point':40} {'Hits':>9}  Runs")
-    for name in sorted(cover):
-        tests = hit_by.get(name, [])
-        shown = " ".join(tests[:4]) + (f" and {len(tests) - 4} more" if len(tests) > 4 else "")
-        print(f"{name:40} {cover[name]:9}  {shown if cover[name] else 'MISSED'}")
-    missed = sum(1 for count in cover.values() if count == 0)
-    print(f"{len(cover) - missed} of {len(cover)} cover points hit, {missed} missed")
-    print(f"coverage run took {time.time() - started:.0f} s with {args.jobs} jobs")
+            if not count or not fields.get("page", "").startswith("v_user"):
+                continue
+            for block in BLOCKS:
+                name = cover_name(fields.get("h", ""), block)
+                if name:
+                    hit_by.setdefault((block, name), []).append(test)
+    for block in BLOCKS:
+        if not cover[block]:
+            fail(f"no cover point of {COVER_CHECKERS[block]} in the data")
+        print(f"\n{block.capitalize() + ' cover point':40} {'Hits':>9}  Runs")
+        for name in sorted(cover[block]):
+            tests = hit_by.get((block, name), [])
+            shown = " ".join(tests[:4]) + (f" and {len(tests) - 4} more" if len(tests) > 4 else "")
+            print(f"{name:40} {cover[block][name]:9}  {shown if cover[block][name] else 'MISSED'}")
+        missed = [name for name, count in cover[block].items() if count == 0]
+        print(f"{len(cover[block]) - len(missed)} of {len(cover[block])} {block} cover points hit, "
+              f"{len(missed)} missed")
+        if missed:
+            short.append(f"{block} cover points missed: {' '.join(sorted(missed))}")
+    print(f"\ncoverage run took {time.time() - started:.0f} s with {args.jobs} jobs")
+    if short:
+        fail("targets not met:\n  " + "\n  ".join(short))
 
 
 if __name__ == "__main__":
