@@ -543,9 +543,9 @@ The cover points are cover properties in the checker tcr_cover_chk, which is
 bound to tcr_top. Each point has a property of its own, because Verilator
 ignores ``binsof``, returns 0 from ``get_coverage()`` and merges the points
 of a generate loop into one. ``make coverage`` counts them in Verilator over
-the regression and the unit testbenches and prints every point with its hits
-and the runs that hit it. A missed point does not fail the target. It is a
-test to add, and any point still missed is listed in the README.
+the regression, the system tests and the unit testbenches and prints every
+point with its hits and the runs that hit it. A missed point fails the
+target, and is a test to add.
 
 Points that need internal signals take them through the bind statement
 (sync state, mark distance, RS verdict, zone pending bits, NCO step, gearbox
@@ -707,3 +707,178 @@ Limits
 - Reads start a few bits into the first preamble. A read that starts in the
   gap can have its 2T detection straddle the preamble's start, and the
   sync target measures that case separately.
+
+Retry decoder
+-------------
+
+The retry decoder has a testbench of its own (tb_retry, in dv/retry) that
+drives tcr_retry_top at its ports. Every sector is a handle of the reference
+model. Directed sectors start from a clean sector whose symbols, scores and
+candidate flags the test changes, and random sectors are read through the
+channel model at an SNR below the channel's BER 1e-3 point. The scoreboard
+decodes each captured sector with the model, using the cap and the
+configuration of its first symbol, and compares the data, the status sideband,
+the output order and the counters. Directed sectors also carry the status
+worked out by hand from the specification's rules, and the two must agree.
+
+Stimulus is varied as follows:
+
+- Symbols arrive at the channel's pace, one per cycle, with random gaps, or in
+  dense and sparse runs.
+- ``m_axis_tready`` is high, random, held in long runs, or low.
+- A sector may end early, lack its last symbol, be cut by a first symbol or
+  an abort, or be dropped for lack of a slot.
+- Resets fall in capture, decode and output, and registers are written in
+  mid-capture and mid-decode.
+
+The system bench (``scripts/run_test.sh -b sys``) runs the read channel with
+the retry decoder on its soft symbol tap, with dv/sys_tests.list. The retry
+unit testbenches under dv/unit test capture, ranking and the scheduler alone.
+dv/retry_tests.list holds the retry regression, run by
+``scripts/run_tests.sh -b retry``.
+
+Retry cover points
+~~~~~~~~~~~~~~~~~~
+
+The retry cover points are cover properties in tcr_retry_cover_chk, which is
+bound to tcr_retry_top in the retry and system benches. ``make coverage``
+counts them over the retry list, the system list and the unit testbenches, and
+fails on a missed point. Points on trials and suspects take the trial engine's
+and the suspect unit's ports through the bind statement.
+
+A table trial counts as plain when its erasures are the first k entries of a
+rank list of the sector, and as a suspect trial otherwise. A suspect entry
+whose suspects change nothing is therefore counted as plain. The suspect count
+is worked out in the checker from the stored corrections by the
+specification's rule, because the suspect order hides suspects past 40. A
+reset phase is the state in the cycle before the first reset cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 44 26
+
+   * - Point
+     - Condition
+     - Hit by
+   * - c_accept_trial0, c_accept_plain, c_accept_suspect
+     - Trial 0, a plain table trial or a suspect table trial accepted
+     - every test (trial 0), rt1, rt3, rt4 (plain), window, suspect_cap,
+       sys_retry_read (suspect)
+   * - c_provisional_reopened
+     - The first CRC of a decode mismatches after a provisional acceptance,
+       and the corrections are removed
+     - rt1, rt4, reopen_crc, table_range, mix
+   * - c_crc_fail_after_reopen
+     - The CRC mismatches again after the second pass
+     - reopen_crc
+   * - c_window_0 to c_window_3
+     - A decode starts with ``RETRY_CFG.window`` at 0, 1, 2 or 3
+     - window, and every test at window 1
+   * - c_suspects_at_cap
+     - A suspect order formed with at least 40 suspects
+     - suspect_cap, sys_low_snr
+   * - c_protocol_last_early, c_protocol_last_missing,
+       c_protocol_first_in_sector
+     - ``evt_protocol`` for a last symbol before 3,439, for symbol 3,439
+       without last, and for a first symbol in a sector
+     - protocol, abort, overrun, mix
+   * - c_overrun
+     - ``evt_overrun``
+     - overrun, backpressure, sys_fragment_slot
+   * - c_backpressure_slots_busy
+     - ``m_axis_tvalid`` high with ``m_axis_tready`` low while both slots are
+       busy
+     - backpressure, overrun, sys_corrected_b2b
+   * - c_reset_in_capture, c_reset_in_decode, c_reset_in_output
+     - Reset asserted in mid-sector at the input, during a decode, or with
+       ``m_axis_tvalid`` high
+     - reset_capture, reset_decode, sys_retry_reset
+
+Two tests build the sectors that these points need:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus
+   * - reopen_crc
+     - Interleave 0 is built as in rt1, so trial 0 miscorrects it with 40
+       erasures and accepts it provisionally. Interleave 1 holds
+       x^400·g(x), a codeword of weight 41, on three of its positions and
+       has the other 38 as candidates, so trial 0 lands on the wrong
+       codeword with 2d − k = 38 and accepts it outright. The CRC fails,
+       interleave 0 is reopened and recovered by plain k = 32, and the CRC
+       fails again. A second sector with ``TRIAL_COUNT`` 0 leaves interleave
+       0 open after the reopen.
+   * - suspect_cap
+     - Interleaves 0 to 2 correct 15 errors each at indices of their own, which
+       gives interleave 3 90 suspects at window 3. Its 25 errors lie on the 25
+       lowest suspects, so trial 0 and every plain entry fail and the suspect
+       entry k = 36 accepts it. The same sector at window 1 has 30 suspects.
+
+Retry coverage
+~~~~~~~~~~~~~~
+
+``make coverage`` builds the retry bench and the system bench next to the
+channel's and the unit testbenches, and runs dv/retry_tests.list,
+dv/sys_tests.list and the retry unit testbenches with the channel's runs. The
+retry decoder's figures count rtl/tcr_retry_*.sv and rtl/tcr_tap.sv, and every
+other file of rtl/ counts with the channel. tcr_slot_rmw is shared by the two
+blocks and counts with the channel. The Reed-Solomon submodules that the retry
+decoder instantiates count with tcr_rsdec, merged over both blocks. The target
+fails if either block is under 90% of its lines or branches, or if a cover
+point of either checker is missed. No line of the retry decoder is excluded.
+
+The figures below are from ``make coverage`` with the 35 retry lines, the 17
+system lines, the 100 channel lines and 18 unit testbench runs, every one
+passing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - tcr_retry_capture
+     - 20 of 20 (100%)
+     - 38 of 38 (100%)
+   * - tcr_retry_rank
+     - 12 of 12 (100%)
+     - 16 of 16 (100%)
+   * - tcr_retry_engine
+     - 10 of 10 (100%)
+     - 12 of 12 (100%)
+   * - tcr_retry_suspect
+     - 25 of 25 (100%)
+     - 40 of 40 (100%)
+   * - tcr_retry_sched
+     - 55 of 55 (100%)
+     - 78 of 78 (100%)
+   * - tcr_retry_out
+     - 36 of 36 (100%)
+     - 58 of 58 (100%)
+   * - tcr_retry_regs
+     - 10 of 10 (100%)
+     - 41 of 42 (97.6%)
+   * - tcr_retry_top
+     - none
+     - 4 of 4 (100%)
+   * - tcr_tap
+     - 2 of 2 (100%)
+     - 26 of 26 (100%)
+   * - Retry decoder
+     - 170 of 170 (100%)
+     - 313 of 314 (99.7%)
+   * - Read channel
+     - 760 of 766 (99.2%)
+     - 819 of 838 (97.7%)
+
+All 18 retry cover points and all 50 channel cover points are hit. The branch
+still missed is the saturation of a retry counter at 0xFFFFFFFF, which takes
+2^32 events and no simulation reaches. We keep it in the figures as missed.
+
+The run took 1,399 s with ``JOBS=8`` on a shared machine under a load of 40 to
+65, of which 814 s were the builds. The simulation runs used 1,701 s of CPU
+time in all, and the longest was mix with seed 3 at 116 s. We have not timed
+the target on eight free cores.
