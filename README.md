@@ -145,7 +145,7 @@ Read channel:
 | SNR at BER 1e-3 of the design against the floating-point model, 1,057,800 data bits a point, twin equal in every decision | within 0.2 dB | 24.14 dB against 24.21 dB | `make ber-rtl` |
 | SNR at BER 1e-3 of the bit-exact model chain against the floating-point model | within 0.2 dB | 24.11 dB against 24.21 dB | `make ber` |
 | Eight back-to-back sectors with 64-bit gaps, errors and erasures | full rate | 8 of 8 delivered, each first beat at L, no overrun | `make test` (`full_rate_b2b`) |
-| Setup slack at 2,590 ps, netlist with an ideal clock, before layout repair | at least 0 | -167.0 ps in `u_itr` (loop integrator, 49 levels), missed; every other unit +38.5 ps (`u_eq`) or more | `make synth` |
+| Setup slack at 2,590 ps, netlist with an ideal clock, before layout repair | at least 0 | -167.0 ps in `u_itr` (loop integrator, 49 levels, and two shorter paths of the unit at -40.6 and -24.0 ps), missed; every other unit +38.5 ps (`u_eq`) or more | `make synth` |
 | Setup slack by the synthesis tool's layout estimate | at least 0 | +7 ps | `make synth` |
 | Cells, registers and area of the full design, macros as black boxes | none set | 277,911 cells, 37,733 registers, 43,927 µm² | `make synth` |
 | Setup slack after routing at 2,590 ps, WC / BC | at least 0 | +220.9 ps / +973.4 ps | `make pnr` |
@@ -154,7 +154,7 @@ Read channel:
 | Router DRC violations and unrouted nets | 0 | 0 and 0 | `make pnr` |
 | Area, core utilization and cells without fill, whole block | none set | 46,078 µm², 52%, 297,111 cells | `make pnr` |
 | Layout run time, whole block, 8 threads on a shared machine | none set | 21.7 min of layout steps after synthesis | `make pnr` |
-| Routed netlist against the RTL, SRAM macros compared at their pins | equivalent | equivalent (exit 0), 4 min | `make lec` |
+| Routed netlist against the RTL, SRAM macros compared at their pins | equivalent | equivalent (exit 0), about 7 min | `make lec` |
 | `single_sector` on the synthesized netlist, started from X | passes | passes | `make gate-level` |
 | Control outputs known once reset ends, netlist started from X | all known | all known | `make gate-level` |
 
@@ -175,7 +175,7 @@ Retry decoder:
 | Router DRC violations and unrouted nets | 0 | 0 and 0 | `make pnr` |
 | Area, core utilization and cells without fill | none set | 23,050 µm², 52%, 145,849 cells | `make pnr` |
 | Layout run time, 8 threads on a shared machine | none set | 15.5 min of layout steps after synthesis | `make pnr` |
-| Routed netlist against the RTL, SRAM macros compared at their pins | equivalent | equivalent (exit 0), 3.5 min | `make lec` |
+| Routed netlist against the RTL, SRAM macros compared at their pins | equivalent | equivalent (exit 0), 1.5 to 3.5 min | `make lec` |
 | `rt1` on the synthesized netlist from X, control outputs known once reset ends | passes, all known | passes, all known | `make gate-level` |
 
 Both blocks:
