@@ -187,7 +187,7 @@ Both blocks:
 | Branch coverage of the RTL, exclusions applied | at least 90% | 97.5% (811 of 832) | `make coverage` |
 | Cover points of the test plan | every point hit | 50 of 50 | `make coverage` |
 | Run time of `.ci/run` from a clean clone, 8 cores | at most 30 min | 10 min 57 s | `.ci/run` |
-| Formal proofs | every proof passes | 7 of 7, six unbounded and one bounded at depth 24 | `make formal` |
+| Formal proofs | every proof passes | 12 of 12 and the two mutant equivalences: channel 7 (six unbounded, one bounded at depth 24), retry decoder 5 (four unbounded, the rank lists bounded at depth 10) | `make formal` |
 
 ## Known issues
 
@@ -286,6 +286,16 @@ Both blocks:
   643 cycles against the specified 700, the smallest margin of the retry
   decoder's timing bounds. The edges of the decode busy bit in `STATUS` are
   not specified.
+- The retry decoder's suspect lists are not proved free of repeats: the
+  proof's induction step did not finish within 10 minutes, and a bounded run
+  does not reach a finished list, so the property rests on the scheduler
+  checker's assertions in every test and the unit testbench's comparison of
+  300 random suspect orders with a direct search. The rank list proof is
+  bounded at 10 cycles, about 8 symbols a list, so the drop of a full list is
+  covered only by the rank unit testbench and the checker. The cycle bounds of
+  a trial, a suspect order, a write job, a CRC pass and the whole decode are
+  asserted in simulation only. The slot and progress proofs cut the engine,
+  the suspect unit, the CRC pass and the data path to free units.
 - Not tested in the retry decoder: counter saturation, an APB access whose
   setup phase falls in reset, `CTRL.enable` in the system bench, and the
   system bench on a netlist.
