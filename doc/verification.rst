@@ -204,18 +204,19 @@ previous field completes, and rotation 0 for X = Y = 0.
 Coverage
 --------
 
-``make coverage`` measures line and branch coverage of the RTL with Verilator
-and counts the test plan's cover points (see the test plan). It builds the
-top-level testbench and the unit testbenches of tcr_itr and tcr_rsdec with
-``--coverage-line`` and ``--coverage-user``, runs every line of
-dv/tests.list that is not marked ``known`` and each unit testbench with seeds
-1 to 3, and merges the runs with ``verilator_coverage``. ``JOBS`` sets the
-parallel builds and runs (all cores by default).
+``make coverage`` measures line and branch coverage of the RTL of both
+blocks with Verilator and counts the test plan's cover points (see the test
+plan). It builds the channel's testbench, the retry decoder's testbench, the
+system bench and the unit testbenches with ``--coverage-line`` and
+``--coverage-user``, runs every line of dv/tests.list, dv/retry_tests.list
+and dv/sys_tests.list that is not marked ``known`` and each unit testbench
+with seeds 1 to 3, and merges the runs with ``verilator_coverage``. ``JOBS``
+sets the parallel builds and runs (all cores by default).
 
 The target fails if a build or a run fails, a run leaves no data file, the
-merge fails, a summary line of ``verilator_coverage`` cannot be read, or an
-exclusion matches nothing. A figure under 90% or a missed cover point does
-not fail it. Both are results, and the README lists them.
+merge fails, a summary line of ``verilator_coverage`` cannot be read, an
+exclusion matches nothing, a block's lines or branches are under 90%, or a
+cover point is missed. Each block is reported per unit and in total.
 
 - The instances of a module, and the same module in a unit testbench, are
   merged before counting, so a line is covered when any of them reaches it.
@@ -226,10 +227,9 @@ not fail it. Both are results, and the README lists them.
 - Every point with its count is annotated into the sources under
   ``$(BUILD)/coverage/report/annotated``.
 
-From an empty build folder the target took 7 min 38 s with ``JOBS=3`` on a
-shared machine under a load of about 25, of which 5 min 24 s were the three
-builds (the RS decoder testbench is the longest). We have not timed it on
-eight free cores.
+From an empty build folder the target took 1,399 s with eight jobs on a
+shared machine under a load of 40 to 65, of which 814 s were the builds. The
+run time in CI is in the README.
 
 Exclusions are listed with their reasons in dv/coverage_exclusions.txt. A
 line names a file pattern, or a file and a function, whose lines the script
@@ -240,10 +240,11 @@ syndrome roots, the mark's NRZ levels). No logic that runs in a cycle is
 excluded. The interpolator table (rtl/tcr_interp_pkg.sv) holds constants
 only and has no coverage point.
 
-The figures below are from ``make coverage`` in a run of ``.ci/run`` from a
-clean clone of the release 1.0 RTL, with the 92 regression lines that are not
-marked ``known`` and 9 unit testbench runs, every one passing. The coverage
-step took 208 s with eight jobs.
+The figures below are from ``make coverage`` on the release 1.1 RTL, with
+170 runs (100 channel lines, 35 retry lines, 17 system lines and 18 unit
+testbench runs), every one passing. The shared ``tcr_slot_rmw`` counts with
+the channel, and the RS submodules that the retry decoder reuses count with
+``tcr_rsdec``.
 
 .. list-table::
    :header-rows: 1
@@ -253,30 +254,66 @@ step took 208 s with eight jobs.
      - Branches
    * - tcr_itr
      - 197 of 197 (100%)
-     - 204 of 218 (93.6%)
+     - 206 of 220 (93.6%)
    * - tcr_eq
-     - 107 of 112 (95.5%)
-     - 98 of 100 (98.0%)
+     - 108 of 113 (95.6%)
+     - 100 of 102 (98.0%)
    * - tcr_det
      - 107 of 107 (100%)
-     - 101 of 102 (99.0%)
+     - 102 of 102 (100%)
    * - tcr_sync
      - 48 of 48 (100%)
-     - 69 of 72 (95.8%)
+     - 70 of 72 (97.2%)
    * - tcr_moddec
      - 81 of 81 (100%)
      - 60 of 60 (100%)
-   * - tcr_rsdec
-     - 144 of 144 (100%)
-     - 198 of 198 (100%)
+   * - tcr_rsdec, tcr_slot_rmw
+     - 133 of 133 (100%)
+     - 188 of 188 (100%)
    * - tcr_regs
-     - 74 of 75 (98.7%)
-     - 81 of 82 (98.8%)
-   * - Total
-     - 758 of 764 (99.2%)
-     - 811 of 832 (97.5%)
+     - 75 of 76 (98.7%)
+     - 83 of 84 (98.8%)
+   * - tcr_top
+     - 11 of 11 (100%)
+     - 10 of 10 (100%)
+   * - Channel total
+     - 760 of 766 (99.2%)
+     - 819 of 838 (97.7%)
+   * - tcr_retry_capture
+     - 20 of 20 (100%)
+     - 38 of 38 (100%)
+   * - tcr_retry_rank
+     - 12 of 12 (100%)
+     - 16 of 16 (100%)
+   * - tcr_retry_engine
+     - 10 of 10 (100%)
+     - 12 of 12 (100%)
+   * - tcr_retry_suspect
+     - 25 of 25 (100%)
+     - 40 of 40 (100%)
+   * - tcr_retry_sched
+     - 55 of 55 (100%)
+     - 78 of 78 (100%)
+   * - tcr_retry_out
+     - 36 of 36 (100%)
+     - 58 of 58 (100%)
+   * - tcr_retry_regs
+     - 10 of 10 (100%)
+     - 41 of 42 (97.6%)
+   * - tcr_retry_top
+     - no line points
+     - 4 of 4 (100%)
+   * - tcr_tap
+     - 2 of 2 (100%)
+     - 26 of 26 (100%)
+   * - Retry decoder total
+     - 170 of 170 (100%)
+     - 313 of 314 (99.7%)
 
-All 50 cover points are hit. The points still missed are:
+All 50 channel cover points and all 18 retry decoder cover points are hit.
+The retry decoder misses only a counter's saturation at 0xFFFFFFFF in
+tcr_retry_regs, which takes 2^32 events. The channel's points still missed
+are:
 
 - branches whose statement is a ``return`` in a function of tcr_itr_loop
   (below);
