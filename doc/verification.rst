@@ -656,8 +656,8 @@ specification, the AXI4-Stream hold rules and that the outputs are quiet in
 reset. The directed sectors of the design review cases carry a status worked
 out by hand from the trial rules, which model and design both meet.
 
-``dv/retry_tests.list`` runs 33 lines: the cases RT1 to RT5 (RT6 inside
-``rt2``), table entries out of range and CAND, every window, exactly 40
+``dv/retry_tests.list`` runs 35 lines: the cases RT1 to RT5 (RT6 inside
+``rt2``), a CRC failure after the reopen, suspects at the cap, table entries out of range and CAND, every window, exactly 40
 erasures, errors on pad and check symbols, every protocol error, aborts,
 overruns, backpressure beyond both slots, reset in capture and in decode, an
 access and a first symbol in the first cycle after reset, full-rate sectors,

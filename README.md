@@ -183,9 +183,9 @@ Both blocks:
 | Figure | Target | Result | Make target |
 |---|---|---|---|
 | One-line RTL mutants, deliberate test bugs | 30 a block, at most two waived in all | channel: 28 killed, M18 proved equivalent, M19 waived; retry decoder: 29 killed, M49 proved equivalent | `make mutants`, `make formal` |
-| Line coverage of the RTL, exclusions applied | at least 90% | 99.2% (758 of 764) | `make coverage` |
-| Branch coverage of the RTL, exclusions applied | at least 90% | 97.5% (811 of 832) | `make coverage` |
-| Cover points of the test plan | every point hit | 50 of 50 | `make coverage` |
+| Line coverage of the RTL, exclusions applied | at least 90% a block | channel 99.2% (760 of 766), retry decoder 100% (170 of 170) | `make coverage` |
+| Branch coverage of the RTL, exclusions applied | at least 90% a block | channel 97.7% (819 of 838), retry decoder 99.7% (313 of 314) | `make coverage` |
+| Cover points of the test plan | every point hit | channel 50 of 50, retry decoder 18 of 18 | `make coverage` |
 | Run time of `.ci/run` from a clean clone, 8 cores | at most 30 min | 10 min 57 s | `.ci/run` |
 | Formal proofs | every proof passes | 12 of 12 and the two mutant equivalences: channel 7 (six unbounded, one bounded at depth 24), retry decoder 5 (four unbounded, the rank lists bounded at depth 10) | `make formal` |
 
