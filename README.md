@@ -186,7 +186,7 @@ Both blocks:
 | Line coverage of the RTL, exclusions applied | at least 90% a block | channel 99.2% (760 of 766), retry decoder 100% (170 of 170) | `make coverage` |
 | Branch coverage of the RTL, exclusions applied | at least 90% a block | channel 97.7% (819 of 838), retry decoder 99.7% (313 of 314) | `make coverage` |
 | Cover points of the test plan | every point hit | channel 50 of 50, retry decoder 18 of 18 | `make coverage` |
-| Run time of `.ci/run` from a clean clone, 8 cores | at most 30 min | 10 min 57 s | `.ci/run` |
+| Run time of `.ci/run` from a clean clone, 8 cores, both blocks | at most 30 min | 22 min 38 s (coverage 546 s) | `.ci/run` |
 | Formal proofs | every proof passes | 12 of 12 and the two mutant equivalences: channel 7 (six unbounded, one bounded at depth 24), retry decoder 5 (four unbounded, the rank lists bounded at depth 10) | `make formal` |
 
 ## Known issues
