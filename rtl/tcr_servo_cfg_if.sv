@@ -3,7 +3,7 @@ interface tcr_servo_cfg_if;
   import tcr_pkg::*;
   import tcr_servo_pkg::*;
 
-  // live values, zone entry of zone_sel
+  // live values, with the zone entry and zone of zone_sel in this clock
   servo_cfg_t                    live;
   logic                          enable;
   logic                          enable_set;  // pulse, write completing this clock sets enable from 0

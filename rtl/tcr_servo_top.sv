@@ -6,8 +6,8 @@ module tcr_servo_top
     input  logic                        clk,
     input  logic                        rst_n,
     // samples
-    input  logic [      LANES*ADC_W-1:0] adc_data,
-    input  logic [           ZONE_W-1:0] zone_sel,
+    input  logic [     LANES*ADC_W-1:0] adc_data,
+    input  logic [          ZONE_W-1:0] zone_sel,
     // gate
     output logic                        servo_gate,
     // result
@@ -21,18 +21,18 @@ module tcr_servo_top
     output logic                        srv_wedge_mismatch,
     output logic                        srv_zero_den,
     output logic [                 1:0] srv_mode,
-    output logic [           ZONE_W-1:0] srv_zone,
-    output logic [          TRACK_W-1:0] srv_track,
-    output logic [          WEDGE_W-1:0] srv_wedge,
-    output logic [        SRV_REL_W-1:0] srv_rel_min,
-    output logic [            AMP_W-1:0] srv_a,
-    output logic [            AMP_W-1:0] srv_b,
-    output logic [            AMP_W-1:0] srv_c,
-    output logic [            AMP_W-1:0] srv_d,
-    output logic [           DIFF_W-1:0] srv_n,
-    output logic [           DIFF_W-1:0] srv_q,
-    output logic [            PES_W-1:0] srv_pes_n,
-    output logic [            PES_W-1:0] srv_pes_q,
+    output logic [          ZONE_W-1:0] srv_zone,
+    output logic [         TRACK_W-1:0] srv_track,
+    output logic [         WEDGE_W-1:0] srv_wedge,
+    output logic [       SRV_REL_W-1:0] srv_rel_min,
+    output logic [           AMP_W-1:0] srv_a,
+    output logic [           AMP_W-1:0] srv_b,
+    output logic [           AMP_W-1:0] srv_c,
+    output logic [           AMP_W-1:0] srv_d,
+    output logic [          DIFF_W-1:0] srv_n,
+    output logic [          DIFF_W-1:0] srv_q,
+    output logic [           PES_W-1:0] srv_pes_n,
+    output logic [           PES_W-1:0] srv_pes_q,
     output logic [                31:0] srv_anchor,
     output logic [                31:0] srv_interval,
     // events
@@ -48,10 +48,10 @@ module tcr_servo_top
     input  logic                        psel,
     input  logic                        penable,
     input  logic                        pwrite,
-    input  logic [       APB_DATA_W-1:0] pwdata,
+    input  logic [      APB_DATA_W-1:0] pwdata,
     input  logic [                 3:0] pstrb,
     input  logic [                 2:0] pprot,
-    output logic [       APB_DATA_W-1:0] prdata,
+    output logic [      APB_DATA_W-1:0] prdata,
     output logic                        pready,
     output logic                        pslverr
 );
@@ -124,20 +124,21 @@ module tcr_servo_top
 
   // REGISTERS
   tcr_servo_regs u_regs (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .paddr  (paddr),
-      .psel   (psel),
-      .penable(penable),
-      .pwrite (pwrite),
-      .pwdata (pwdata),
-      .pstrb  (pstrb),
-      .pprot  (pprot),
-      .prdata (prdata),
-      .pready (pready),
-      .pslverr(pslverr),
-      .cfg    (cfg_bus.regs),
-      .res    (res_bus.regs)
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .zone_sel(zone_sel),
+      .paddr   (paddr),
+      .psel    (psel),
+      .penable (penable),
+      .pwrite  (pwrite),
+      .pwdata  (pwdata),
+      .pstrb   (pstrb),
+      .pprot   (pprot),
+      .prdata  (prdata),
+      .pready  (pready),
+      .pslverr (pslverr),
+      .cfg     (cfg_bus.regs),
+      .res     (res_bus.regs)
   );
 
   // OUTPUTS
