@@ -1005,6 +1005,203 @@ task automatic test_suspect_cap();
   send(play_of(build_suspect_cap(seed * 10 + 3)));
 endtask
 
+// COUNTER PRESET
+// A write clears a counter and no traffic reaches 2^32 events, so the
+// testbench loads the counters itself. The counter vector of u_regs is forced
+// and released at once in the first cycle after a reset, which leaves the
+// preset in the flops. Its bound checker compares nothing across the last
+// reset edge, so it sees no change without an update. Read back at once, so
+// a preset that did not reach the flops fails here.
+logic [COUNTERS-1:0][APB_DATA_W-1:0] counter_preset;  // static, as force takes no automatic
+
+task automatic preset_counters(bit [31:0] values[COUNTERS]);
+  foreach (values[i]) counter_preset[i] = values[i];
+  reset_for(2);
+  @(negedge clk);
+  force u_dut.u_regs.counter = counter_preset;
+  release u_dut.u_regs.counter;
+  foreach (values[i]) scoreboard.regs.counter[i] = values[i];
+  @(posedge clk);
+  foreach (values[i]) expect_counter(counter_e'(i), values[i], "preset");
+endtask
+
+function automatic bit [7:0] counter_address(counter_e which);
+  return RA_CNT_CAPTURED + 8'(4 * int'(which));
+endfunction
+
+task automatic expect_counter(counter_e which, bit [31:0] want, string what);
+  bit [31:0] value;
+  reg_read(counter_address(which), value);
+  if (value != want)
+    fail($sformatf("%s: %s reads 0x%08h, expected 0x%08h", what, which.name(), value, want));
+endtask
+
+task automatic expect_counters(bit [31:0] want[COUNTERS], string what);
+  foreach (want[i]) expect_counter(counter_e'(i), want[i], what);
+endtask
+
+localparam bit [31:0] COUNTER_TOP = 32'hFFFF_FFFF;
+
+// Counts per specification: an easy sector is 4 trials of trial 0, rt1 is
+// recovered in 5 trials and its hopeless variant fails after 12.
+task automatic test_counter_saturation();
+  tcr_retry_play p;
+  longint start;
+
+  // one step below the top, CNT_FAILED at it, CNT_TRIALS 2 below
+  preset_counters('{COUNTER_TOP - 1, COUNTER_TOP - 1, COUNTER_TOP, COUNTER_TOP - 1, COUNTER_TOP - 1, COUNTER_TOP - 2});
+
+  // CNT_TRIALS crosses the top with a step of 4
+  p = play_of(build_easy(seed * 10 + 1));
+  expect_outcome(p, 1'b0);
+  send(p);
+  wait_drained();
+  expect_counters('{COUNTER_TOP, COUNTER_TOP, COUNTER_TOP, COUNTER_TOP - 1, COUNTER_TOP - 1, COUNTER_TOP}, "first sector");
+
+  // increments at the top
+  p = play_of(build_rt1(seed * 10 + 2, 1'b0));
+  expect_status(p, 1'b0, 6, 32, 2, 5);
+  send(p);
+  p = play_of(build_rt1(seed * 10 + 3, 1'b1));
+  expect_status(p, 1'b1, 0, 0, 2, 12);
+  send(p);
+  p = play_of(build_rt1(seed * 10 + 4, 1'b0));
+  expect_status(p, 1'b0, 6, 32, 2, 5);
+  send(p);
+  wait_drained();
+  expect_counters('{COUNTER_TOP, COUNTER_TOP, COUNTER_TOP, COUNTER_TOP, COUNTER_TOP - 1, COUNTER_TOP}, "recovered and failed sectors at the top");
+
+  // CNT_DROPPED reaches the top, holds there, and a clear in the cycle of
+  // the next overrun leaves that overrun
+  sink.mode = READY_NEVER;
+  send(play_of(build_easy(seed * 10 + 5)));
+  send(play_of(build_easy(seed * 10 + 6)));
+  send(play_of(build_easy(seed * 10 + 7)));
+  wait_played();
+  expect_counter(CNT_DROPPED, COUNTER_TOP, "first overrun");
+  send(play_of(build_easy(seed * 10 + 8)));
+  wait_played();
+  expect_counter(CNT_DROPPED, COUNTER_TOP, "overrun at the top");
+  start = bus.cycle + 10;
+  p = play_of(build_easy(seed * 10 + 9));
+  p.start_cycle = start;
+  send(p);
+  reg_write_at(start, RA_CNT_DROPPED, 0);
+  expect_counter(CNT_DROPPED, 1, "clear in the cycle of an overrun at the top");
+  wait_played();
+  sink.mode = READY_ALWAYS;
+  wait_drained();
+  expect_counters('{COUNTER_TOP, COUNTER_TOP, COUNTER_TOP, COUNTER_TOP, 1, COUNTER_TOP}, "held sectors delivered at the top");
+
+  // clears in the update cycles of CNT_CAPTURED and CNT_TRIALS at the top
+  hold_last <= 1'b1;
+  start = bus.cycle + 10;
+  p = play_of(build_easy(seed * 10 + 10));
+  p.start_cycle = start;
+  expect_outcome(p, 1'b0);
+  send(p);
+  reg_write_at(start + LAST_SYM, RA_CNT_CAPTURED, 0);
+  expect_counter(CNT_CAPTURED, 1, "clear in the cycle of the last symbol at the top");
+  while (!(bus.m_axis_tvalid === 1'b1 && bus.m_axis_tlast === 1'b1)) @(posedge clk);
+  fork
+    apb.write(RA_CNT_TRIALS, 0);
+    begin
+      @(posedge clk);
+      hold_last <= 1'b0;
+    end
+  join
+  expect_counter(CNT_TRIALS, 4, "clear in the cycle of a tlast acceptance at the top");
+  wait_drained();
+
+  // Any write clears, with any data and strobes.
+  apb.write(RA_CNT_DELIVERED, COUNTER_TOP);
+  apb.write(RA_CNT_FAILED, 32'h1234_5678, 4'h0);
+  apb.write(RA_CNT_RECOVERED, 0, 4'h1);
+  apb.write(RA_CNT_CAPTURED, COUNTER_TOP, 4'h8);
+  apb.write(RA_CNT_DROPPED, 32'h8000_0000);
+  apb.write(RA_CNT_TRIALS, 0);
+  expect_counters('{0, 0, 0, 0, 0, 0}, "cleared from the top");
+
+  // counting restarts from zero
+  p = play_of(build_rt1(seed * 10 + 11, 1'b0));
+  expect_status(p, 1'b0, 6, 32, 2, 5);
+  send(p);
+  wait_drained();
+  expect_counters('{1, 1, 0, 1, 0, 5}, "after the clear");
+endtask
+
+// APB ACROSS THE END OF RESET
+// The setup phase is the last cycle of a three-cycle reset and the access
+// phase the first cycle after it. The reset cycle must show pready low and
+// prdata 0, and the access must complete without a wait state.
+task automatic access_across_reset(bit write, bit [7:0] addr, bit [31:0] data,
+                                   output bit [31:0] rdata);
+  bit error;
+  fork
+    reset_for(3);
+    begin
+      cycles(2);
+      fork
+        apb.access(write, addr, data, 4'hF, rdata, error);
+        begin
+          @(negedge clk);
+          if (bus.rst_n !== 1'b0 || bus.psel !== 1'b1 || bus.penable !== 1'b0)
+            $fatal(1, "setup phase not placed in the last reset cycle");
+          if (bus.pready !== 1'b0 || bus.prdata !== '0)
+            fail($sformatf("pready %b prdata 0x%08h in the setup phase in reset, APB %s of 0x%02h",
+                           bus.pready, bus.prdata, write ? "write" : "read", addr));
+          @(negedge clk);
+          if (bus.rst_n !== 1'b1 || bus.psel !== 1'b1 || bus.penable !== 1'b1)
+            $fatal(1, "access phase not placed in the first cycle after reset");
+          if (bus.pready !== 1'b1 || bus.pslverr !== 1'b0)
+            fail($sformatf("pready %b pslverr %b in the first cycle after reset, APB %s of 0x%02h",
+                           bus.pready, bus.pslverr, write ? "write" : "read", addr));
+        end
+      join
+    end
+  join
+  if (error) fail($sformatf("pslverr on the access at 0x%02h across reset", addr));
+endtask
+
+task automatic test_reset_apb_setup();
+  bit [31:0] value;
+  bit [31:0] cfg_reset = 32'(MARGIN_DEFAULT) | (32'(WINDOW_DEFAULT) << CFG_WINDOW_LSB);
+  tcr_retry_play p;
+
+  // reads return reset values
+  set_cfg(5, 3);
+  reg_write(RA_TRIAL_COUNT, 3);
+  access_across_reset(1'b0, RA_RETRY_CFG, 0, value);
+  if (value != cfg_reset) fail($sformatf("RETRY_CFG 0x%08h across reset, reset value 0x%08h", value, cfg_reset));
+  access_across_reset(1'b0, RA_TRIAL_COUNT, 0, value);
+  if (value != 32'(COUNT_DEFAULT))
+    fail($sformatf("TRIAL_COUNT %0d across reset, reset value %0d", value, COUNT_DEFAULT));
+  access_across_reset(1'b0, RA_ID, 0, value);
+  if (value != RETRY_ID) fail($sformatf("ID 0x%08h across reset", value));
+
+  // a write takes effect
+  access_across_reset(1'b1, RA_TRIAL_COUNT, 5, value);
+  reg_read(RA_TRIAL_COUNT, value);
+  if (value != 5) fail($sformatf("TRIAL_COUNT %0d after a write across reset, expected 5", value));
+
+  // A CTRL write whose access phase meets a first symbol applies to the next
+  // sector only, so the first one is captured and the second ignored.
+  p = play_of(build_easy(seed * 10 + 1));
+  p.start_cycle = bus.cycle + 3;
+  expect_outcome(p, 1'b0);
+  send(p);
+  access_across_reset(1'b1, RA_CTRL, 0, value);
+  send(play_of(build_easy(seed * 10 + 2)));
+  wait_played();
+  reg_write(RA_CTRL, 1);
+  p = play_of(build_easy(seed * 10 + 3));
+  expect_outcome(p, 1'b0);
+  send(p);
+  wait_drained();
+  expect_counter(CNT_CAPTURED, 2, "sectors after a CTRL write across reset");
+  expect_counter(CNT_DELIVERED, 2, "sectors after a CTRL write across reset");
+endtask
+
 task automatic run_test();
   case (test_name)
     "random_snr_high": test_random(SNR_HIGH, 10, 1'b0);
@@ -1034,6 +1231,8 @@ task automatic run_test();
     "retry_gain": test_retry_gain();
     "reopen_crc": test_reopen_crc();
     "suspect_cap": test_suspect_cap();
+    "counter_saturation": test_counter_saturation();
+    "reset_apb_setup": test_reset_apb_setup();
     default: $fatal(1, "unknown test %s", test_name);
   endcase
 endtask
