@@ -40,6 +40,17 @@ switch $top {
       u_regs    tcr_retry_regs
     }
   }
+  tcr_servo_top {
+    set units {
+      u_phase  tcr_servo_phase
+      u_corr   tcr_servo_corr
+      u_bits   tcr_servo_bits
+      u_cordic tcr_servo_cordic
+      u_seq    tcr_servo_seq
+      u_pes    tcr_servo_pes
+      u_regs   tcr_servo_regs
+    }
+  }
   default {
     error "synth.tcl: no unit list for $top"
   }

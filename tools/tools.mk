@@ -15,6 +15,8 @@ ELAB_CMD = gatesyn lint --top tcr_top --rules chip --no-latches \
 ELAB_RETRY_CMD = gatesyn lint --top tcr_retry_top --rules chip --no-latches \
                  --ours rtl/sim/fakeram_256x128.sv --blackbox fakeram_256x128 \
                  --lists $(BUILD)/elab-retry/ -f rtl/tcr_retry.f
+ELAB_SERVO_CMD = gatesyn lint --top tcr_servo_top --rules chip --no-latches \
+                 --lists $(BUILD)/elab-servo/ -f rtl/tcr_servo.f
 
 # SYNTHESIS
 # ASAP7 slow corner. Untimed ports and SDC lines that fail stop the run
@@ -27,6 +29,7 @@ synth_run = gatesyn --no-guess --allow GUESS-234 --run-record $(3)/run.json \
             -platform $(SYNTH_PLATFORM) -threads $(SYNTH_THREADS)
 SYNTH_CMD       = $(call synth_run,tcr_top,$(RTL_F),$(BUILD)/synth)
 SYNTH_RETRY_CMD = $(call synth_run,tcr_retry_top,rtl/tcr_retry.f,$(BUILD)/synth-retry)
+SYNTH_SERVO_CMD = $(call synth_run,tcr_servo_top,rtl/tcr_servo.f,$(BUILD)/synth-servo)
 
 export SIM SIM_OPTS
 
@@ -42,6 +45,9 @@ EQ_CMD = tools/eqcheck.sh $(BUILD)/eqcheck $(PNR_DIR)/results/asap7/tcr_top/base
 EQ_RETRY_CMD = tools/eqcheck.sh $(BUILD)/eqcheck-retry \
                $(PNR_RETRY_DIR)/results/asap7/tcr_retry_top/base/6_final.v \
                $(BUILD)/synth-retry/stages $(NUM_CORES) tcr_retry_top rtl/tcr_retry.f
+EQ_SERVO_CMD = tools/eqcheck.sh $(BUILD)/eqcheck-servo \
+               $(PNR_SERVO_DIR)/results/asap7/tcr_servo_top/base/6_final.v \
+               $(BUILD)/synth-servo/stages $(NUM_CORES) tcr_servo_top rtl/tcr_servo.f
 
 # GATE-LEVEL SIMULATION
 # The kit's cell models run without their specify blocks, from X.
