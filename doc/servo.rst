@@ -245,8 +245,9 @@ Cell phase
 ~~~~~~~~~~
 
 The zone entry gives the cell frequency F in cells per sample as an unsigned
-fraction with 24 fraction bits (ZONE_FREQ). The valid range is 2^20 to 2^22,
-4 to 16 samples per cell. The local phase of sample t is
+fraction with 24 fraction bits (ZONE_FREQ). The range is 2^20 to 2^22, 4 to
+16 samples per cell. A value below 2^20 is taken as 2^20 and a value above
+2^22 as 2^22, so a misprogrammed zone cannot stop the phase. The local phase of sample t is
 
   p(t) = ((t − t0) × F) mod 2^36
 
@@ -291,8 +292,8 @@ The level of a block is computed as follows, all values unsigned and every
 shift a truncation:
 
 1. mx = max(|I_b|, |Q_b|), mn = min(|I_b|, |Q_b|), est = mx + (mn >> 1).
-2. e16 = min(est >> 6, 65535) and f16 = F >> 6.
-3. level = (e16 × f16) >> 12.
+2. e16 = min(est >> 6, 65535) and f16 = min(F >> 6, 65535).
+3. level = (e16 × f16) >> 12, 20 bits.
 
 The level is close to 1,016 times the amplitude of the 2T fundamental in ADC
 steps, whatever the zone. A block qualifies when level ≥ QUAL_THR. A run
@@ -303,7 +304,7 @@ Grid
 ~~~~
 
 When a block b ends with the run counter at QUAL_COUNT or more and no grid is
-active (below), the grid is set from blocks b − 1 and b. The vector
+pending or active (below), the grid is set from blocks b − 1 and b. The vector
 
   ((I_{b−1} + I_b) >>> 4, (Q_{b−1} + Q_b) >>> 4)
 
@@ -314,15 +315,15 @@ phase θ (16 bits, a full turn is 65,536) gives the grid offset
 
 in units of 2^−24 cell, modulo 4 cells. The written pattern's positive
 transitions lie at p ≡ δ modulo 4 cells, and its mid-bit transitions at
-p ≡ δ modulo 2 cells. The grid is active from clock E_b + GRID_LATENCY.
-QUAL_COUNT below 2 acts as 2 and above 8 as 8.
+p ≡ δ modulo 2 cells. QUAL_COUNT below 2 acts as 2 and above 8 as 8.
 
-In SEARCH the grid is pending from clock E_b and active from E_b +
-GRID_LATENCY until the SAM search ends without a SAM (section SAM). Blocks
-that end in a clock in which the grid is pending or active, the clock in
-which the search ends included, are not counted, and the run counter is
-cleared when the search ends, so QUAL_COUNT new blocks are needed. In a wedge whose SAM has been found, and
-in TRACK, the grid stays active until the wedge ends.
+In every mode the grid is pending from clock E_b and active from clock E_b +
+GRID_LATENCY. Blocks that end in a clock in which the grid is pending or
+active are not counted. In TRACK, and in a wedge whose SAM has been found,
+the grid stays active until the wedge ends. In SEARCH it is dropped when the
+SAM search ends without a SAM (section SAM). The run counter is cleared in
+that clock, and blocks that end in it are not counted either, so QUAL_COUNT
+new blocks are needed.
 
 Bits
 ----
@@ -330,18 +331,20 @@ Bits
 Windows and strobes
 ~~~~~~~~~~~~~~~~~~~
 
-With the grid active, each sample has the offset
+Once a grid offset δ has been computed, every sample of the wedge, before
+and after the clock in which the grid becomes active, has the offset
 
   r(t) = (p(t) − δ + 2^23) mod 2^25
 
 (in 2^−24 cell, modulo 2 cells). A sample is in a bit window when r(t) <
 2^24, so each window spans half a cell either side of a grid point, and
-windows are separated by one cell. A window's first sample is a sample in a
-window whose predecessor t − 1 is not. Bits are decided only for windows
-whose first sample lies at or after the first sample of the clock in which
-the grid becomes active. The strobe of a window is its last sample, and the
-window ends in clock D, the clock that holds that sample. Because a window is
-at least 8 samples from the next, zero, one or two windows end in one clock.
+windows are separated by one cell. A window's first sample is a sample with
+r(t) < 2^24 whose predecessor has r(t − 1) ≥ 2^24, both computed from the same
+δ. Bits are decided only for windows whose first sample lies at or after the
+first sample of the clock in which the grid becomes active. The strobe of a
+window is its last sample, and the window ends in clock D, the clock that
+holds that sample. Window ends are 2 cells apart, at least 8 samples, so at
+most one window ends in one clock.
 
 Decision
 ~~~~~~~~
@@ -396,8 +399,9 @@ Once a wedge has its anchor, every sample has the wedge phase
   w(t) = (p(t) − p_ref) mod 2^36, read as signed,
 
 with p_ref = p_g of the SAM for a found wedge. For a coasted wedge p_ref =
-p(P_s), where P_s is the later of floor(P) and the first sample of the rise
-clock. w is 0 at the SAM's last mid-bit, the Gray field ends at w = 63 cells
+p(P_s), where P_s is the later of floor(P / 256) and the first sample of the
+rise clock. After a late rise that comes after floor(P / 256), the coasted
+windows are therefore placed later than the prediction. w is 0 at the SAM's last mid-bit, the Gray field ends at w = 63 cells
 and burst A starts at S_0 = 63 + PAD.
 
 Burst windows
@@ -409,14 +413,21 @@ cells, and its window is
   S_i + 2 ≤ w(t) / 2^24 < S_i + BURST − 2
 
 so it spans BURST − 4 cells, a whole number of fundamental periods. BURST
-below 8 acts as 8, and its low two bits are ignored. The window sums are
+here, in S_i and in the field limits is the effective value: the register
+with its low two bits cleared, and 8 if that is below 8. The window sums are
 I_i = Σ x(t) × COS[a(t)] and Q_i = Σ x(t) × SIN[a(t)], with a(t) from the
-local phase p(t). The vector (I_i >>> 6, Q_i >>> 6), saturated to 20 bits
+local phase p(t).
+
+The windows take samples from clock X on, where X = D + SAM_LATENCY for a
+found wedge and X = c_x + SAM_LATENCY for a coasted one (section TRACK).
+Window samples in earlier clocks are not summed. The field limits keep every
+window after X; where they are broken, a window can lose samples. The vector (I_i >>> 6, Q_i >>> 6), saturated to 20 bits
 signed, goes through the CORDIC, and the burst amplitude is its magnitude
 shifted right by 5, saturated to 16 bits.
 
-Burst D's window ends in clock W, the clock that holds its last sample. The
-gate falls in clock W + 1 and the result comes in clock W + RESULT_LATENCY.
+Burst D's window ends in clock W, the clock that holds its last sample, or
+in clock X if its last sample lies before clock X. The gate falls in clock
+W + 1 and the result comes in clock W + RESULT_LATENCY.
 
 PES
 ~~~
@@ -482,12 +493,16 @@ SEARCH
 
 The gate rises and stays high, and qualification, grid and SAM search run
 over whatever passes. The first SAM found anchors the wedge. The mode becomes
-TRACK in that clock (D + SAM_LATENCY), and the wedge goes on as a TRACK wedge
-with its Gray field and bursts. Its result has ``srv_mode`` 1.
+TRACK in clock D + SAM_LATENCY, and the wedge goes on as a TRACK wedge with
+its Gray field and bursts. It is the first wedge of the TRACK run. Its result
+has ``srv_mode`` 1. A restart request in a clock before D + SAM_LATENCY
+drops the SAM with the rest of the SEARCH wedge, and no ``evt_sam_found``
+comes. A request in clock D + SAM_LATENCY or later meets a TRACK wedge.
 
 If SEARCH_LIMIT is not 0 and no ``evt_sam_found`` has come by the clock
-c_r + 64 × SEARCH_LIMIT − 1, where c_r is the rise clock, that clock is a
-timeout restart request.
+c_r + 64 × SEARCH_LIMIT − 1, where c_r is the SEARCH rise clock, that clock
+is a timeout restart request. A restart request clears the timer, which then
+counts from the next SEARCH rise.
 
 TRACK
 ~~~~~
@@ -497,7 +512,7 @@ predicted anchor P (sample time, 8 fraction bits).
 
 - T is loaded from ZONE_PERIOD on entry to TRACK, from the values taken at
   the SEARCH rise. When a wedge is found and the wedge before it in the same
-  TRACK run was found too, T becomes (A − A_prev) × 256, and ``srv_interval``
+  TRACK run (the SEARCH wedge included) was found too, T becomes (A − A_prev) × 256, and ``srv_interval``
   is A − A_prev. Otherwise ``srv_interval`` is 0.
 - When a wedge is found, the next P = A × 256 + T, with T after its update.
   When a wedge is missed, the next P = P + T.
@@ -509,23 +524,26 @@ predicted anchor P (sample time, 8 fraction bits).
   clock f + RESTART_LOW, and ``evt_late_gate`` is high in that clock.
 - A SAM must be found with |A − floor(P / 256)| ≤ SAM_TOL. The search window
   closes in clock c_x, the clock that holds sample floor(P / 256) + SAM_TOL +
-  16, or the rise clock if that is later. A wedge without a SAM by then is
+  16, or the rise clock if that is later. Before T has been measured, a
+  coasted wedge's windows are placed from the programmed period, so at
+  ±1,000 ppm they can fall partly into the gaps. A wedge without a SAM by then is
   missed, with ``evt_miss`` in clock c_x + SAM_LATENCY.
 - A missed wedge coasts. Its bursts are placed from p_ref = p(P_s) (section
   Wedge phase), and its result has ``srv_coasted`` set, ``srv_track`` 0,
   ``srv_rel_min`` 0, ``srv_anchor`` floor(P / 256) and ``srv_wedge`` the
   expected wedge number (0 if none is held).
 - A counter of consecutive misses is raised by every miss and cleared by every
-  found wedge and on entry to SEARCH. The miss that brings it to MISS_LIMIT
-  (0 acts as 1) is lost: ``evt_lost`` comes with its ``evt_miss``, the wedge
+  found wedge and on entry to SEARCH. A miss that leaves it at or above
+  MISS_LIMIT (0 acts as 1) is lost: ``evt_lost`` comes with its ``evt_miss``, the wedge
   coasts to its end, its result has ``srv_coasted`` and ``srv_lost`` set, and
   SEARCH starts from its fall.
 
 Wedge numbers
 ~~~~~~~~~~~~~
 
-The timing keeps an expected wedge number E and a flag that E is held. Every
-wedge count is modulo WEDGE_COUNT (0 acts as 1,024).
+The timing keeps an expected wedge number E and a flag that E is held. E
+advances to 0 when E + 1 ≥ WEDGE_COUNT and to E + 1 otherwise (WEDGE_COUNT 0
+acts as 1,024). A decoded number is loaded and compared as it is.
 
 - Entry to SEARCH clears the flag.
 - A found wedge with good parity while no E is held loads E with its wedge
@@ -542,9 +560,11 @@ Mode changes in TRACK
 A TRACK wedge is never cut short.
 
 - A ``zone_sel`` change or a ``CTRL.search`` write in a clock in which the
-  gate is high lets the wedge finish. Its result has ``srv_zone_change`` or
-  ``srv_restart`` set, and SEARCH starts from the fall: the gate is low in
-  clocks f to f + RESTART_LOW − 1 and rises in clock f + RESTART_LOW.
+  gate is high lets the wedge finish. Its result has ``srv_zone_change``,
+  ``srv_restart`` or both set, one for each kind of request seen while its
+  gate was high, and SEARCH starts from the fall: the gate is low in clocks f
+  to f + RESTART_LOW − 1 and rises in clock f + RESTART_LOW. Further requests
+  while the gate is high add only their flag and event.
 - A request while the gate is low in TRACK is a restart request in that
   clock.
 - Any further request before the SEARCH rise restarts the count from the
@@ -556,7 +576,8 @@ Enable
 Clearing ``CTRL.enable`` in clock c drops the gate in clock c + 1. The wedge
 in progress and any result in flight are dropped, no result or event comes
 from clock c + 1 on, and the block is IDLE. Requests while IDLE are ignored
-and give no events.
+and give no events. The clock in which ``CTRL.enable`` is set is still IDLE,
+so a ``zone_sel`` change in that clock is not seen.
 
 Latencies
 ~~~~~~~~~
@@ -628,6 +649,10 @@ missed, and it is never anchored at a place other than a SAM match.
   QUAL_COUNT 4 this is 130, so 132.
 - GATE_LEAD ≥ s × (PRE + 31) + SAM_TOL + 8, so the gate rises before the
   preamble starts.
+- SAM_SEARCH ≥ PRE / 2 + 16, so the SAM lies inside the first search after a
+  qualification.
+- SAM_TOL ≥ MISS_LIMIT × ceil(10^−3 × period) + 2, so MISS_LIMIT − 1 coasted
+  wedges at ±1,000 ppm keep the next SAM inside its window.
 - s × (65 + PAD) ≥ SAM_TOL + 16 + 8 × (SAM_LATENCY + 2), so the SAM decision
   or the miss comes before burst A's window.
 - 63 + PAD + 4 × BURST + 3 × GAP ≤ 2,000, so the wedge phase does not wrap.
@@ -696,7 +721,7 @@ ignored without error.
    * - 0x01C
      - WINDOW
      - RW
-     - 0x04003040
+     - 0x04003080
      - [11:0] SAM_TOL in samples, [15:12] MISS_LIMIT, [31:16] SEARCH_LIMIT in
        units of 64 clocks (0 disables the timeout)
    * - 0x020
@@ -807,11 +832,15 @@ ignored without error.
 The default FORMAT is PAD 16, BURST 32 and GAP 8 cells. The default SAM
 pattern 0xF1A4 differs in at least 7 places from every 16-bit window that
 overlaps the preamble. The other defaults are QUAL_THR 8,000, QUAL_COUNT 4,
-SAM_ERRORS 1, SAM_SEARCH 64, SAM_TOL 64, MISS_LIMIT 3, SEARCH_LIMIT 1,024,
+SAM_ERRORS 1, SAM_SEARCH 64, SAM_TOL 128, MISS_LIMIT 3, SEARCH_LIMIT 1,024,
 GATE_LEAD 2,048, 8 samples per cell and a period of 32,000 samples.
 
-Counters are 32 bits, hold at 0xFFFFFFFF and are cleared by any write. The
-timebase read by TB_LO in clock n is 8n, the sample time of lane 0.
+Counters are 32 bits, hold at 0xFFFFFFFF and are cleared by any write. A
+counter or sticky bit takes its event at the end of the event's clock, so a
+read in that clock returns the value before the event. The update clocks of
+STATUS and PERIOD_EST are not specified, so a read near a change can return
+the old or the new value. The timebase read by TB_LO in clock n is 8n, the
+sample time of lane 0.
 
 Last result
 ~~~~~~~~~~~
@@ -833,7 +862,7 @@ Requests that meet
    * - Requests in one clock
      - Outcome
    * - A counter's increment and a write to it
-     - The write wins, the counter reads 0
+     - The write wins, the counter reads 0 from the next clock
    * - An event and the W1C write of its sticky bit
      - The bit stays set
    * - A result and a RESULT0 read
@@ -852,3 +881,11 @@ Requests that meet
      - One restart, each request gives its own event
    * - ``evt_sam_found`` and the timeout in the same clock
      - The SAM wins, no timeout
+   * - A SAM found in SEARCH and a restart request before its
+       ``evt_sam_found``
+     - The restart wins, the SAM is dropped without an event
+   * - A ``zone_sel`` change or ``CTRL.search`` write in the clock of
+       ``evt_sam_found``
+     - The wedge is a TRACK wedge, it finishes and SEARCH follows its fall
+   * - Two requests while the gate is high in TRACK
+     - Both flags are set, the SEARCH rise follows the fall

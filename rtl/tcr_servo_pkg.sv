@@ -187,7 +187,7 @@ package tcr_servo_pkg;
   localparam logic [31:0] SR_FORMAT = 32'h0008_2010;
   localparam logic [31:0] SR_SAM = 32'h0100_F1A4;
   localparam logic [31:0] SR_QUAL = 32'h4014_1F40;
-  localparam logic [31:0] SR_WINDOW = 32'h0400_3040;
+  localparam logic [31:0] SR_WINDOW = 32'h0400_3080;
   localparam logic [31:0] SR_GATE_LEAD = 32'h0000_0800;
   localparam logic [31:0] SR_ZONE_FREQ = 32'h0020_0000;
   localparam logic [31:0] SR_ZONE_PERIOD = 32'h007D_0000;
