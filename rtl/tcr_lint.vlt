@@ -25,3 +25,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tcr_retry_slot_if.sv" -match "*busy*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tcr_retry_regs.sv" -match "*pprot*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tcr_retry_regs.sv" -match "*pstrb*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tcr_retry_evt_if.sv" -match "*delivered_status*"
+
+// The servo sample path reads only the format, SAM and threshold fields of the
+// wedge's configuration, and the rest of the struct is for the sequencer.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tcr_servo_ctl_if.sv" -match "*cfg*"

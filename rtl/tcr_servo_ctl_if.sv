@@ -22,7 +22,7 @@ interface tcr_servo_ctl_if;
   // wedge phase and bursts
   logic        [      TB_W-1:0]   coast_sample;  // P_s, valid while run
   logic                           ref_set;  // pulse, burst windows from the samples of this clock on
-  logic        [   PHASE_W-1:0]   ref_phase;
+  logic        [tcr_servo_pkg::PHASE_W-1:0]   ref_phase;
 
   modport seq(
       output rise_next, freq_next, cfg, timebase, run, search, grid_set, grid_delta, grid_drop,

@@ -12,7 +12,7 @@ interface tcr_servo_det_if;
   // SAM, SAM_DET_LAT after the window end clock
   logic                         sam_found;
   logic        [      TB_W-1:0] sam_anchor;
-  logic        [   PHASE_W-1:0] sam_phase;  // p_g
+  logic        [tcr_servo_pkg::PHASE_W-1:0] sam_phase;  // p_g
   logic                         search_end;  // SEARCH, last tested bit without a match
 
   // Gray field, before burst A's window
@@ -23,7 +23,7 @@ interface tcr_servo_det_if;
   logic        [ SRV_REL_W-1:0] gray_rel_min;
 
   // coasting phase p(coast_sample), valid once that sample has passed
-  logic        [   PHASE_W-1:0] coast_phase;
+  logic        [tcr_servo_pkg::PHASE_W-1:0] coast_phase;
 
   // high in clock W, the clock that holds the last sample of burst D's window
   logic                         field_end;
