@@ -49,10 +49,25 @@ void tcr_sv_chan_retune(double spc);
    [6i+5:6i]). */
 uint64_t tcr_sv_chan_next(void);
 
+/* Written level (+1 or -1) of the cell that holds a cell position. */
+int tcr_sv_chan_level(double cell);
+
 /* Floating-point demodulation of the last wedge read: burst amplitudes of
    the noiseless readback and the normalized PES from them. */
 double tcr_sv_float_pes_n(double offtrack);
 double tcr_sv_float_pes_q(double offtrack);
+
+/* Amplitude of the 2T fundamental of burst 0 to 3 (A to D) in ADC LSBs, over
+   the burst's window in the noiseless readback of the last wedge read with
+   the head at offtrack. */
+double tcr_sv_float_burst(int burst, double offtrack);
+
+/* Bit error rate of biphase decisions (sign of the sum of the samples
+   within half a cell of the mid-bit) with ideal timing and no ADC, over
+   random data at spc samples per cell, and the SNR at which it equals ber
+   (NaN if that lies outside -10 to 40 dB). */
+double tcr_sv_float_biphase_ber(double snr_db, double spc);
+double tcr_sv_float_biphase_snr(double ber, double spc);
 
 /* TWIN */
 
