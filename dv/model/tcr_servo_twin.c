@@ -19,8 +19,9 @@
 #define GRAY_BITS 31
 #define GRAY_END 63
 #define BURSTS 4
-#define HISTORY 16384 /* samples kept for bursts placed after their start */
 #define QUEUE 4
+#define FREQ_MIN (1u << 20)
+#define FREQ_MAX (1u << 22)
 
 /* REGISTER MAP */
 #define A_ID 0x000
@@ -46,7 +47,7 @@
 #define SR_FORMAT 0x00082010u
 #define SR_SAM 0x0100F1A4u
 #define SR_QUAL 0x40141F40u
-#define SR_WINDOW 0x04003040u
+#define SR_WINDOW 0x04003080u
 #define SR_GATE_LEAD 0x00000800u
 #define SR_ZONE_FREQ 0x00200000u
 #define SR_ZONE_PERIOD 0x007D0000u
@@ -129,7 +130,7 @@ typedef struct {
     /* bursts */
     int placed;
     uint64_t p_ref;
-    int64_t next, last, end_clock;
+    int64_t first, last, end_clock;
     int64_t low[BURSTS], high[BURSTS];
     int64_t sum_i[BURSTS], sum_q[BURSTS];
 
@@ -147,6 +148,7 @@ static struct {
     uint32_t zone_freq[ZONES], zone_period[ZONES];
     uint32_t sticky, tb_hi;
     uint32_t counter[COUNTERS];
+    uint32_t step[COUNTERS]; /* increments of this clock */
     result_t last, hold;
 
     /* sequencer */
@@ -166,7 +168,6 @@ static struct {
     wedge_t wedge;
     int64_t queue_clock[QUEUE];
     result_t queue[QUEUE];
-    int8_t history[HISTORY];
 
     /* outputs */
     int gate, valid;
@@ -265,8 +266,16 @@ static int popcount16(uint32_t value)
 /* REGISTERS */
 static void count(int which)
 {
-    if (sv.counter[which] != 0xFFFFFFFFu)
-        sv.counter[which]++;
+    sv.step[which]++;
+}
+
+static void update_counters(void)
+{
+    for (int i = 0; i < COUNTERS; i++) {
+        uint64_t sum = (uint64_t)sv.counter[i] + sv.step[i];
+        sv.counter[i] = sum > 0xFFFFFFFFu ? 0xFFFFFFFFu : (uint32_t)sum;
+        sv.step[i] = 0;
+    }
 }
 
 static config_t take_config(int zone)
@@ -277,10 +286,10 @@ static config_t take_config(int zone)
     zone &= ZONES - 1;
     c.zone = zone;
     c.freq = sv.zone_freq[zone] & 0xFFFFFF;
+    c.freq = c.freq < FREQ_MIN ? FREQ_MIN : c.freq > FREQ_MAX ? FREQ_MAX : c.freq;
     c.period = sv.zone_period[zone] & 0xFFFFFFF;
     c.pad = sv.format & 0xFF;
     burst = (sv.format >> 8) & 0xFF;
-    /* Same effective BURST for the spacing as for the window. */
     c.burst = burst < 8 ? 8 : burst & 0xFC;
     c.gap = (sv.format >> 16) & 0xFF;
     c.pattern = sv.sam & 0xFFFF;
@@ -420,6 +429,7 @@ static void write_register(int addr, uint32_t data, int strb)
         return;
     if (addr >= A_COUNTER) {
         sv.counter[(addr - A_COUNTER) >> 2] = 0;
+        sv.step[(addr - A_COUNTER) >> 2] = 0;
         return;
     }
 
@@ -443,8 +453,7 @@ static void write_register(int addr, uint32_t data, int strb)
         masked_write(&sv.gate_lead, data, strb, 0x000FFFFF);
         break;
     case A_EVENTS:
-        /* An event of this clock keeps its sticky bit. */
-        sv.sticky = (sv.sticky & ~data) | sv.events;
+        sv.sticky &= ~data;
         break;
     default:
         break;
@@ -466,11 +475,11 @@ static uint64_t bit_offset(const wedge_t *w, uint64_t p)
 static void place_bursts(wedge_t *w, int64_t ref, int64_t w_ref, uint64_t p_ref, int64_t clock)
 {
     int64_t stride = w->cfg.burst + w->cfg.gap;
-    int64_t span = (int64_t)(w->cfg.freq ? w->cfg.freq : 1);
+    int64_t start_clock = clock + SAM_LATENCY;
 
     w->placed = 1;
     w->p_ref = p_ref;
-    w->next = ref;
+    w->first = start_clock * 8;
     for (int i = 0; i < BURSTS; i++) {
         int64_t start = GRAY_END + w->cfg.pad + i * stride;
         w->low[i] = (start + 2) * (int64_t)CELL;
@@ -478,43 +487,43 @@ static void place_bursts(wedge_t *w, int64_t ref, int64_t w_ref, uint64_t p_ref,
         w->sum_i[i] = 0;
         w->sum_q[i] = 0;
     }
-    w->last = ref + floor_div(w->high[BURSTS - 1] - 1 - w_ref, span);
+    w->last = ref + floor_div(w->high[BURSTS - 1] - 1 - w_ref, (int64_t)w->cfg.freq);
     w->end_clock = floor_div(w->last, 8);
 
-    /* Outside the field limits burst D could end before the decision is
-       known, so the wedge is held until its event has come. */
-    if (w->end_clock < clock + SAM_LATENCY)
-        w->end_clock = clock + SAM_LATENCY;
+    /* Burst D ends before the decision's clock X only outside the field
+       limits, and the wedge then ends in clock X. */
+    if (w->end_clock < start_clock)
+        w->end_clock = start_clock;
 }
 
-static void run_bursts(wedge_t *w, int64_t upto)
+/* Samples before clock X are never summed, so the bursts need only the
+   samples of the current clock. */
+static void run_bursts(wedge_t *w, int64_t clock, const int *x)
 {
-    int64_t oldest = sv.clock * 8 + 8 - HISTORY;
-
-    if (upto > w->last)
-        upto = w->last;
-    if (w->next < oldest)
-        w->next = oldest;
-
-    /* Samples before the reference sample have no wedge phase, so a long
-       gate cannot wrap an early sample into a window. */
-    for (int64_t t = w->next; t <= upto; t++) {
+    for (int lane = 0; lane < 8; lane++) {
+        int64_t t = clock * 8 + lane;
         uint64_t p = phase(w, t);
         int64_t wp = wrap((int64_t)((p - w->p_ref) & PHASE_MASK), 36);
-        int x = sv.history[t & (HISTORY - 1)];
         int a = (int)(p >> 20) & 63;
+
+        if (t < w->first || t > w->last)
+            continue;
         for (int i = 0; i < BURSTS; i++) {
             if (wp >= w->low[i] && wp < w->high[i]) {
-                w->sum_i[i] = wrap(w->sum_i[i] + x * cosine(a), 27);
-                w->sum_q[i] = wrap(w->sum_q[i] + x * sine(a), 27);
+                w->sum_i[i] = wrap(w->sum_i[i] + x[lane] * cosine(a), 27);
+                w->sum_q[i] = wrap(w->sum_q[i] + x[lane] * sine(a), 27);
             }
         }
     }
-    if (upto + 1 > w->next)
-        w->next = upto + 1;
 }
 
 /* BITS */
+static uint32_t next_expected(uint32_t expected, uint32_t wedge_count)
+{
+    /* A loaded number at or above WEDGE_COUNT is kept, and its successor is 0. */
+    return expected + 1 >= wedge_count ? 0 : expected + 1;
+}
+
 static void gray_done(wedge_t *w)
 {
     int parity = 0;
@@ -533,10 +542,9 @@ static void gray_done(wedge_t *w)
     w->parity_err = parity;
 
     /* E is advanced, loaded and checked in the clock of the last Gray bit, and
-       the parity counter counts there too. A loaded number at or above
-       WEDGE_COUNT is advanced modulo WEDGE_COUNT. */
+       the parity counter counts there too. */
     if (w->mode == MODE_TRACK && sv.held)
-        sv.expected = (sv.expected + 1) % w->cfg.wedge_count;
+        sv.expected = next_expected(sv.expected, w->cfg.wedge_count);
     if (!parity) {
         if (!sv.held) {
             sv.expected = w->number;
@@ -622,7 +630,8 @@ static void block_end(wedge_t *w, int64_t clock)
         int64_t mx = ai > aq ? ai : aq, mn = ai > aq ? aq : ai;
         int64_t est = mx + (mn >> 1);
         int64_t e16 = est >> 6 > 65535 ? 65535 : est >> 6;
-        int64_t level = (e16 * (int64_t)(w->cfg.freq >> 6)) >> 12;
+        int64_t f16 = w->cfg.freq >> 6 > 65535 ? 65535 : w->cfg.freq >> 6;
+        int64_t level = (e16 * f16) >> 12;
 
         w->run = level >= (int64_t)w->cfg.qual_thr ? w->run + 1 : 0;
         if (w->run >= w->cfg.qual_count)
@@ -749,7 +758,7 @@ static void miss_event(wedge_t *w)
         sv.misses++;
 
     if (sv.held)
-        sv.expected = (sv.expected + 1) % w->cfg.wedge_count;
+        sv.expected = next_expected(sv.expected, w->cfg.wedge_count);
     w->expected = sv.held ? sv.expected : 0;
     sv.pred += sv.period;
     sv.prev_found = 0;
@@ -857,6 +866,7 @@ void tcr_sv_twin_clock(uint64_t adc, int zone_sel, int access, int write, int ad
     int64_t k = sv.clock;
     int error, ctrl_write, enable_set = 0, enable_clear = 0, search_write = 0, zone_change;
     int timeout = 0;
+    int x[8];
 
     sv.events = 0;
     sv.valid = 0;
@@ -876,7 +886,7 @@ void tcr_sv_twin_clock(uint64_t adc, int zone_sel, int access, int write, int ad
     sv.prev_zone = zone_sel;
 
     for (int i = 0; i < 8; i++)
-        sv.history[(k * 8 + i) & (HISTORY - 1)] = (int8_t)wrap((int64_t)(adc >> (6 * i)), 6);
+        x[i] = (int)wrap((int64_t)(adc >> (6 * i)), 6);
 
     /* Mode entry, one clock after the request, enable or fall */
     if (sv.entry_clock == k) {
@@ -912,7 +922,7 @@ void tcr_sv_twin_clock(uint64_t adc, int zone_sel, int access, int write, int ad
         /* Samples */
         if (w->active) {
             for (int i = 0; i < 8; i++)
-                take_sample(w, k * 8 + i, sv.history[(k * 8 + i) & (HISTORY - 1)], k);
+                take_sample(w, k * 8 + i, x[i], k);
             if (w->search_end) {
                 w->search_end = 0;
                 w->grid = 0;
@@ -954,7 +964,7 @@ void tcr_sv_twin_clock(uint64_t adc, int zone_sel, int access, int write, int ad
         }
 
         if (w->active && w->placed) {
-            run_bursts(w, k * 8 + 7);
+            run_bursts(w, k, x);
             if (k >= w->end_clock)
                 end_wedge(w, k);
         }
@@ -978,9 +988,8 @@ void tcr_sv_twin_clock(uint64_t adc, int zone_sel, int access, int write, int ad
     if (sv.rise_clock == k + 1)
         sv.next_cfg = take_config(zone_sel);
 
-    /* APB. Sticky bits and counters take this clock's events before the read,
-       as the last-result set does. Writes and errors return 0. */
-    sv.sticky |= sv.events;
+    /* APB. A read sees the last-result set of this clock but the sticky bits
+       and counters from before its events. Writes and errors return 0. */
     if (access) {
         sv.pslverr = error;
         if (!error) {
@@ -990,6 +999,10 @@ void tcr_sv_twin_clock(uint64_t adc, int zone_sel, int access, int write, int ad
                 sv.prdata = read_register(addr);
         }
     }
+
+    /* Events at the end of the clock */
+    sv.sticky |= sv.events;
+    update_counters();
 
     sv.clock++;
 }

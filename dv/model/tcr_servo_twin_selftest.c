@@ -35,6 +35,7 @@
 #define SAM_TOL 64
 #define RESULT_LATENCY 48
 #define SAM_LATENCY 8
+#define RESTART_LOW 4
 #define CELLS (FIRST_CELL + (WEDGES + 4) * PERIOD_CELLS)
 #define CLOCKS (CELLS * SPC / 8)
 #define MAX_RESULTS 64
@@ -53,6 +54,7 @@
 #define R_FORMAT 0x010
 #define R_SAM 0x014
 #define R_WINDOW 0x01C
+#define R_GATE_LEAD 0x020
 #define R_EVENTS 0x024
 #define R_TB_LO 0x028
 #define R_TB_HI 0x02C
@@ -65,6 +67,8 @@
 #define R_RESULT7 0x09C
 #define R_ZONE_FREQ(z) (0x100 + 8 * (z))
 #define R_ZONE_PERIOD(z) (0x104 + 8 * (z))
+#define WINDOW_RESET 0x04003080u
+#define WINDOW_TEST (0x04003000u | SAM_TOL) /* reset SEARCH_LIMIT and MISS_LIMIT */
 
 typedef struct {
     int64_t clock;
@@ -75,6 +79,13 @@ typedef struct {
     int access, write, addr, strb;
     uint32_t data;
 } apb_t;
+
+typedef struct {
+    int64_t clock;
+    apb_t bus;
+    uint32_t mask, want; /* read checks only */
+    const char *name;
+} probe_t;
 
 static signed char level[CELLS];
 static double weight[CELLS];
@@ -213,14 +224,29 @@ static int64_t end_clock_of(int64_t anchor)
     return (anchor - 1 + SPC * last_cell) >> 3;
 }
 
-static int64_t close_clock_of(int64_t pred)
+static int64_t close_clock_of(int64_t pred, int tol)
 {
-    return (pred + SAM_TOL + 16) >> 3;
+    return (pred + tol + 16) >> 3;
 }
 
 static int64_t rise_of(int64_t pred)
 {
     return (pred - GATE_LEAD) >> 3;
+}
+
+static int64_t strobe_clock_of(int64_t anchor)
+{
+    return (anchor - 1 + SPC / 2) >> 3;
+}
+
+/* End clock of a coasted wedge whose bursts run at freq cells per sample,
+   no earlier than the clock of its evt_miss */
+static int64_t coast_end_of(int64_t pred, uint32_t freq, int tol)
+{
+    int64_t last_cell = 63 + PAD + 3 * (BURST + GAP) + BURST - 2;
+    int64_t last = pred + ((last_cell << 24) - 1) / freq;
+    int64_t miss = close_clock_of(pred, tol) + SAM_LATENCY;
+    return (last >> 3) > miss ? last >> 3 : miss;
 }
 
 /* BENCH */
@@ -251,6 +277,99 @@ static const record_t *result_at(int64_t clock)
     return NULL;
 }
 
+/* SECOND RUN */
+/* A restart drops the first SAM before its event, WEDGE_COUNT lies below
+   the written numbers and F is out of range for two coasted wedges. The
+   last wedge is lost above a lowered MISS_LIMIT, and its SAM_TOL puts every
+   burst window before the clock of its evt_miss. */
+static void second_run(const int64_t *anchor)
+{
+    enum { LAST = 13, COUNT = 50, WIDE_TOL = 4095 };
+    int64_t enable = (FIRST_CELL - 300) * SPC / 8 - 5;
+    int64_t drop = strobe_clock_of(anchor[0]) + SAM_LATENCY / 2;
+    int64_t result_clock[LAST + 1], lost_clock = close_clock_of(anchor[13], WIDE_TOL) + SAM_LATENCY, end;
+    int got_result[LAST + 1] = {0}, results_seen = 0, early_sam = 0, lost_events = 0, lost_seen = 0;
+    char what[64];
+
+    for (int k = 0; k <= LAST; k++)
+        result_clock[k] = end_clock_of(anchor[k]) + RESULT_LATENCY;
+    result_clock[6] = coast_end_of(anchor[6], 1u << 22, SAM_TOL) + RESULT_LATENCY;
+    result_clock[12] = coast_end_of(anchor[12], 1u << 20, SAM_TOL) + RESULT_LATENCY;
+    result_clock[13] = lost_clock + RESULT_LATENCY;
+    end = result_clock[LAST] + 10;
+
+    tcr_sv_twin_reset();
+    for (int64_t clock = 0; clock <= end; clock++) {
+        apb_t bus = {0, 0, 0, 0xF, 0};
+
+        switch (clock) {
+        case 1: bus = (apb_t){1, 1, R_ZONE_PERIOD(2), 0xF, PERIOD_CELLS * SPC << 8}; break;
+        case 2: bus = (apb_t){1, 1, R_SAM, 0xF, (COUNT << 16) | SAM_PATTERN}; break;
+        case 3: bus = (apb_t){1, 1, R_ZONE_FREQ(2), 0xF, (1u << 24) / SPC}; break;
+        case 4: bus = (apb_t){1, 1, R_GATE_LEAD, 0xF, GATE_LEAD}; break;
+        case 5: bus = (apb_t){1, 1, R_WINDOW, 0xF, WINDOW_TEST}; break;
+        default: break;
+        }
+        if (clock == enable)
+            bus = (apb_t){1, 1, R_CTRL, 0xF, 1};
+        if (clock == drop)
+            bus = (apb_t){1, 1, R_CTRL, 0xF, 3};
+        if (clock == rise_of(anchor[6]) - 10)
+            bus = (apb_t){1, 1, R_ZONE_FREQ(2), 0xF, 0xFFFFFF};
+        if (clock == rise_of(anchor[12]) - 10)
+            bus = (apb_t){1, 1, R_ZONE_FREQ(2), 0xF, 0};
+        if (clock == rise_of(anchor[6]) + 10 || clock == rise_of(anchor[12]) + 10)
+            bus = (apb_t){1, 1, R_ZONE_FREQ(2), 0xF, (1u << 24) / SPC};
+        if (clock == rise_of(anchor[12]) + 11)
+            bus = (apb_t){1, 1, R_WINDOW, 0xF, (WINDOW_TEST & 0xFFFF0000u) | 1u << 12 | WIDE_TOL};
+
+        tcr_sv_twin_clock(adc_word(clock), 2, bus.access, bus.write, bus.addr, bus.data, bus.strb);
+
+        if (tcr_sv_twin_out(TCR_SV_EVT_SAM_FOUND) && clock < result_clock[0])
+            early_sam++;
+        if (tcr_sv_twin_out(TCR_SV_EVT_LOST)) {
+            lost_events++;
+            lost_seen |= clock == lost_clock;
+        }
+        if (!tcr_sv_twin_out(TCR_SV_VALID))
+            continue;
+        results_seen++;
+        for (int k = 1; k <= LAST; k++) {
+            int coasted = k == 6 || k >= 12;
+            uint32_t expected = k == 1 ? wedge_number(1) : coasted ? (uint32_t)k - 2 : wedge_number(k);
+            if (clock != result_clock[k])
+                continue;
+            got_result[k] = 1;
+            snprintf(what, sizeof what, "second run wedge %d", k);
+            check(tcr_sv_twin_out(TCR_SV_COASTED) == (uint32_t)coasted &&
+                      tcr_sv_twin_out(TCR_SV_MODE) == (k == 1 ? 1u : 2u) &&
+                      tcr_sv_twin_out(TCR_SV_LOST) == (k == 13),
+                  what, tcr_sv_twin_out(TCR_SV_COASTED), coasted);
+            snprintf(what, sizeof what, "second run wedge %d number", k);
+            check(tcr_sv_twin_out(TCR_SV_WEDGE) == expected, what, tcr_sv_twin_out(TCR_SV_WEDGE), expected);
+            if (!coasted && k != 9) {
+                snprintf(what, sizeof what, "second run wedge %d mismatch", k);
+                check(tcr_sv_twin_out(TCR_SV_WEDGE_MISMATCH) == (k > 1), what,
+                      tcr_sv_twin_out(TCR_SV_WEDGE_MISMATCH), k > 1);
+            }
+            if (k == 13)
+                check(tcr_sv_twin_out(TCR_SV_ZERO_DEN) && !tcr_sv_twin_out(TCR_SV_A) && !tcr_sv_twin_out(TCR_SV_D),
+                      "no burst samples before evt_miss", tcr_sv_twin_out(TCR_SV_A), 0);
+            if (k == 2)
+                check(tcr_sv_twin_out(TCR_SV_INTERVAL) == (uint32_t)(anchor[2] - anchor[1]),
+                      "interval after the SEARCH wedge", tcr_sv_twin_out(TCR_SV_INTERVAL), anchor[2] - anchor[1]);
+        }
+    }
+
+    check(early_sam == 0, "SAM dropped by a restart", early_sam, 0);
+    for (int k = 1; k <= LAST; k++) {
+        snprintf(what, sizeof what, "second run wedge %d result", k);
+        check(got_result[k], what, 0, result_clock[k]);
+    }
+    check(results_seen == LAST, "second run result count", results_seen, LAST);
+    check(lost_seen && lost_events == 1, "lost above MISS_LIMIT", lost_events, 1);
+}
+
 int main(void)
 {
     static const double pairs[2][4] = {{1.0, 0.45, 0.85, 0.25}, {0.4, 0.9, 0.3, 0.7}};
@@ -259,6 +378,8 @@ int main(void)
     int zone = 2, found = 0, coasted = 0, timeouts = 0;
     uint32_t prdata_result0 = 0, prdata_anchor = 0;
     int64_t result0_clock = -1;
+    probe_t probes[16];
+    int probe_count = 0;
 
     /* Field */
     flags[6] = MISSING;
@@ -277,6 +398,16 @@ int main(void)
         result_clock[k] = end_clock_of(anchor[k]) + RESULT_LATENCY;
     }
 
+    /* Counters and sticky bits against events of the same clock */
+    probes[probe_count++] = (probe_t){result_clock[0], {1, 0, R_EVENTS, 0, 0}, 0x7F, 0x01, "EVENTS in a result clock"};
+    probes[probe_count++] = (probe_t){result_clock[0] + 1, {1, 0, R_EVENTS, 0, 0}, 0x7F, 0x03, "EVENTS after a result"};
+    probes[probe_count++] = (probe_t){result_clock[3], {1, 0, R_CNT_WEDGES, 0, 0}, ~0u, 3, "CNT_WEDGES in a result clock"};
+    probes[probe_count++] = (probe_t){result_clock[3] + 1, {1, 0, R_CNT_WEDGES, 0, 0}, ~0u, 4, "CNT_WEDGES after a result"};
+    probes[probe_count++] = (probe_t){result_clock[4], {1, 1, R_CNT_WEDGES, 0xF, 0}, 0, 0, NULL};
+    probes[probe_count++] = (probe_t){result_clock[4] + 1, {1, 0, R_CNT_WEDGES, 0, 0}, ~0u, 0, "CNT_WEDGES cleared with a result"};
+    probes[probe_count++] = (probe_t){result_clock[5], {1, 1, R_EVENTS, 0xF, 0x02}, 0, 0, NULL};
+    probes[probe_count++] = (probe_t){result_clock[5] + 1, {1, 0, R_EVENTS, 0, 0}, 0x02, 0x02, "EVENTS W1C with a result"};
+
     tcr_sv_twin_reset();
     for (int64_t clock = 0; clock < CLOCKS + 2000; clock++) {
         apb_t bus = {0, 0, 0, 0xF, 0};
@@ -294,9 +425,14 @@ int main(void)
         case 8: bus = (apb_t){1, 0, R_FORMAT, 0, 0}; break;
         case 9: bus = (apb_t){1, 0, R_TB_LO, 0, 0}; break;
         case 10: bus = (apb_t){1, 1, R_ZONE_FREQ(2), 0xF, (1u << 24) / SPC}; break;
-        case 11: bus = (apb_t){1, 1, 0x020, 0xF, GATE_LEAD}; break;
+        case 11: bus = (apb_t){1, 1, R_GATE_LEAD, 0xF, GATE_LEAD}; break;
+        case 12: bus = (apb_t){1, 0, R_WINDOW, 0, 0}; break;
+        case 13: bus = (apb_t){1, 1, R_WINDOW, 0xF, WINDOW_TEST}; break;
         default: break;
         }
+        for (int i = 0; i < probe_count; i++)
+            if (clock == probes[i].clock)
+                bus = probes[i].bus;
         if (clock == (FIRST_CELL - 300) * SPC / 8 - 5)
             bus = (apb_t){1, 1, R_CTRL, 0xF, 1};
         if (clock == result_clock[2])
@@ -307,6 +443,8 @@ int main(void)
             zone = 3;
             zone_clock = clock;
         }
+        if (clock == result_clock[20] - 150 || clock == strobe_clock_of(anchor[21]) + SAM_LATENCY)
+            bus = (apb_t){1, 1, R_CTRL, 0xF, 3};
         if (clock == result_clock[22] - RESULT_LATENCY + 20) {
             bus = (apb_t){1, 1, R_CTRL, 0xF, 3};
             restart_clock = clock;
@@ -347,7 +485,13 @@ int main(void)
         case 6: check(tcr_sv_twin_out(TCR_SV_PSLVERR) == 1, "pslverr", 0, 1); break;
         case 8: check(tcr_sv_twin_out(TCR_SV_PRDATA) == 0x00082010u, "FORMAT after a strobeless write", tcr_sv_twin_out(TCR_SV_PRDATA), 0x00082010); break;
         case 9: check(tcr_sv_twin_out(TCR_SV_PRDATA) == 72u, "TB_LO", tcr_sv_twin_out(TCR_SV_PRDATA), 72); break;
+        case 12: check(tcr_sv_twin_out(TCR_SV_PRDATA) == WINDOW_RESET, "WINDOW reset", tcr_sv_twin_out(TCR_SV_PRDATA), WINDOW_RESET); break;
         default: break;
+        }
+        for (int i = 0; i < probe_count; i++) {
+            uint32_t got = tcr_sv_twin_out(TCR_SV_PRDATA) & probes[i].mask;
+            if (clock == probes[i].clock && probes[i].name)
+                check(got == probes[i].want, probes[i].name, got, probes[i].want);
         }
         if (clock == result_clock[2]) {
             prdata_result0 = tcr_sv_twin_out(TCR_SV_PRDATA);
@@ -360,7 +504,7 @@ int main(void)
     /* SEARCH AND TRACK WEDGES */
     for (int k = 0; k < SEARCH_WEDGES; k++) {
         const record_t *r = result_at(result_clock[k]);
-        int search = k == 0 || k == 15 || k == 21 || k == 23;
+        int search = k == 0 || k == 15 || k == 21 || k == 22 || k == 23;
         int missing = k >= WEDGES || (flags[k] & MISSING);
         char what[64];
         uint32_t number = wedge_number(k);
@@ -392,7 +536,7 @@ int main(void)
         check(r->field[TCR_SV_MODE] == (search ? 1u : 2u), what, r->field[TCR_SV_MODE], search ? 1 : 2);
 
         if (missing) {
-            int64_t miss = close_clock_of(anchor[k]) + SAM_LATENCY;
+            int64_t miss = close_clock_of(anchor[k], SAM_TOL) + SAM_LATENCY;
             int lost = k == 14 || k == 26;
             coasted++;
             snprintf(what, sizeof what, "wedge %d coasted", k);
@@ -411,7 +555,7 @@ int main(void)
                 continue;
             }
         } else {
-            int64_t strobe_clock = (anchor[k] - 1 + SPC / 2) >> 3;
+            int64_t strobe_clock = strobe_clock_of(anchor[k]);
             uint32_t written = (flags[k] & WRONG_NUMBER) ? (number + 5) % WEDGE_COUNT : number;
             found++;
             snprintf(what, sizeof what, "wedge %d evt_sam_found", k);
@@ -455,14 +599,23 @@ int main(void)
     {
         const record_t *r = result_at(result_clock[20]);
         const record_t *s = result_at(result_clock[21]);
-        check(r && r->field[TCR_SV_ZONE_CHANGE] && r->field[TCR_SV_ZONE] == 2, "zone change flag", 0, 1);
+        check(r && r->field[TCR_SV_ZONE_CHANGE] && r->field[TCR_SV_RESTART] && r->field[TCR_SV_ZONE] == 2,
+              "zone change and restart flags", 0, 1);
         check(s && s->field[TCR_SV_ZONE] == 3, "zone after the change", s ? s->field[TCR_SV_ZONE] : 0, 3);
+        check(s && s->field[TCR_SV_RESTART] && !s->field[TCR_SV_ZONE_CHANGE] && s->field[TCR_SV_MODE] == 1,
+              "CTRL.search with evt_sam_found", 0, 1);
     }
     {
-        int seen = 0;
-        for (int i = 0; i < rise_count; i++)
-            seen |= rises[i] == restart_clock + 5;
-        check(seen, "SEARCH rise after CTRL.search", 0, restart_clock + 5);
+        int64_t want[3] = {restart_clock + 5, result_clock[20] - RESULT_LATENCY + 1 + RESTART_LOW,
+                           result_clock[21] - RESULT_LATENCY + 1 + RESTART_LOW};
+        static const char *const names[3] = {"SEARCH rise after CTRL.search", "SEARCH rise after a flagged wedge",
+                                             "SEARCH rise after CTRL.search with evt_sam_found"};
+        for (int j = 0; j < 3; j++) {
+            int seen = 0;
+            for (int i = 0; i < rise_count; i++)
+                seen |= rises[i] == want[j];
+            check(seen, names[j], 0, want[j]);
+        }
     }
     for (int i = 1; i < event_count[4]; i++)
         check(event_clock[4][i] - event_clock[4][i - 1] == 132, "timeout spacing",
@@ -488,7 +641,7 @@ int main(void)
             uint32_t want;
             const char *name;
         } reads[] = {
-            {R_CNT_WEDGES, SEARCH_WEDGES, "CNT_WEDGES"},
+            {R_CNT_WEDGES, SEARCH_WEDGES - 5, "CNT_WEDGES"}, /* cleared with result 4 */
             {R_CNT_SAMS, 20, "CNT_SAMS"},
             {R_CNT_MISSES, 7, "CNT_MISSES"},
             {R_CNT_PARITY, 1, "CNT_PARITY"},
@@ -510,6 +663,8 @@ int main(void)
         tcr_sv_twin_clock(0, zone, 1, 0, R_CNT_WEDGES, 0, 0);
         check(tcr_sv_twin_out(TCR_SV_PRDATA) == 0, "counter cleared by a write", tcr_sv_twin_out(TCR_SV_PRDATA), 0);
     }
+
+    second_run(anchor);
 
     printf("servo twin: %d results (%d found, %d coasted), %d timeouts, %d late gates, %d failures\n",
            result_count, found, coasted, timeouts, event_count[5], failures);
