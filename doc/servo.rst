@@ -764,7 +764,7 @@ ignored without error.
      - CNT_PARITY
      - RO, W clears
      - 0
-     - Found wedges with a parity error
+     - Results with ``srv_found`` and ``srv_parity_err`` set
    * - 0x040
      - CNT_LOST
      - RO, W clears

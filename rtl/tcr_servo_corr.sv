@@ -19,10 +19,11 @@ module tcr_servo_corr
   localparam int unsigned EST_W = MAG_W + 1;
   localparam int unsigned EST_SHIFT = 6;
   localparam int unsigned E16_W = 16;
-  localparam int unsigned F16_W = FREQ_W - EST_SHIFT;
+  localparam int unsigned F16_W = 16;
   localparam int unsigned LEVEL_SHIFT = 12;
   localparam int unsigned POWER_W = E16_W + F16_W;
   localparam logic [E16_W-1:0] E16_MAX = '1;
+  localparam logic [F16_W-1:0] F16_MAX = '1;
   localparam int unsigned VEC_DELAY = BLOCK_LAT - 2;  // vector stage to block_done
   localparam int unsigned BURST_DELAY = BURST_LAT - 3;  // scaled vector to the CORDIC input
 
@@ -256,6 +257,7 @@ module tcr_servo_corr
   logic [  EST_W-1:0] est_q_big;
   logic [  EST_W-1:0] est;
   logic [  E16_W-1:0] e16;
+  logic [  F16_W-1:0] f16;
   logic [POWER_W-1:0] power;
   logic               est_valid;
   logic               power_valid;
@@ -265,6 +267,9 @@ module tcr_servo_corr
   assign est_i_big = EST_W'(mag_i) + EST_W'(mag_q >> 1);
   assign est_q_big = EST_W'(mag_q) + EST_W'(mag_i >> 1);
   assign est = mag_i >= mag_q ? est_i_big : est_q_big;
+
+  // 4 samples per cell gives exactly 2^16, which saturates
+  assign f16 = (ctl.cfg.freq >> EST_SHIFT) > FREQ_W'(F16_MAX) ? F16_MAX : F16_W'(ctl.cfg.freq >> EST_SHIFT);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -280,7 +285,7 @@ module tcr_servo_corr
 
   always_ff @(posedge clk) begin
     e16       <= (est >> EST_SHIFT) > EST_W'(E16_MAX) ? E16_MAX : E16_W'(est >> EST_SHIFT);
-    power     <= POWER_W'(e16) * POWER_W'(ctl.cfg.freq >> EST_SHIFT);
+    power     <= POWER_W'(e16) * POWER_W'(f16);
     qualified <= (power >> LEVEL_SHIFT) >= POWER_W'(ctl.cfg.qual_thr);
   end
 

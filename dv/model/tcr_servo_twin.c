@@ -541,8 +541,7 @@ static void gray_done(wedge_t *w)
         parity ^= w->gray[i];
     w->parity_err = parity;
 
-    /* E is advanced, loaded and checked in the clock of the last Gray bit, and
-       the parity counter counts there too. */
+    /* E is advanced, loaded and checked in the clock of the last Gray bit */
     if (w->mode == MODE_TRACK && sv.held)
         sv.expected = next_expected(sv.expected, w->cfg.wedge_count);
     if (!parity) {
@@ -552,8 +551,6 @@ static void gray_done(wedge_t *w)
         } else {
             w->mismatch = w->number != sv.expected;
         }
-    } else {
-        count(CNT_PARITY);
     }
 }
 
@@ -912,6 +909,8 @@ void tcr_sv_twin_clock(uint64_t adc, int zone_sel, int access, int write, int ad
                 sv.valid = 1;
                 sv.events |= EV_RESULT;
                 count(CNT_WEDGES);
+                if (sv.out.found && sv.out.parity_err)
+                    count(CNT_PARITY);
             }
         }
         if (sv.zone_event == k)
