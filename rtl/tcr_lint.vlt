@@ -29,3 +29,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/tcr_retry_evt_if.sv" -match "*delivered_
 // The servo sample path reads only the format, SAM and threshold fields of the
 // wedge's configuration, and the rest of the struct is for the sequencer.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/tcr_servo_ctl_if.sv" -match "*cfg*"
+
+// Servo constants give the whole register map and the contracts between the
+// units, and the checkers, header and model read some that no RTL module needs.
+// The servo registers ignore the protection attributes.
+lint_off -rule UNUSEDPARAM -file "*rtl/tcr_servo_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/tcr_servo_regs.sv" -match "*pprot*"

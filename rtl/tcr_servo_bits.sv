@@ -14,7 +14,7 @@ module tcr_servo_bits
   localparam int unsigned SLOTS = 2;  // bits decided in one clock
   localparam int unsigned SEG_W = 2;
   localparam int unsigned LANE_IDX_W = $clog2(LANES);
-  localparam int unsigned GRID_INDEX_W = PHASE_W - PHASE_FRAC_W - 1;
+  localparam int unsigned GRID_INDEX_W = CELL_PHASE_W - PHASE_FRAC_W - 1;
   localparam int unsigned GRID_LSB = PHASE_FRAC_W + 1;
   localparam int unsigned COUNT_W = 9;
   localparam int unsigned MISMATCH_W = $clog2(SAM_BITS + 1);
@@ -153,17 +153,17 @@ module tcr_servo_bits
   end
 
   // DECISIONS
-  logic signed [BIT_SUM_W-1:0] carry;
-  logic signed [BIT_SUM_W-1:0] carry_in;
-  logic signed [BIT_SUM_W-1:0] sum        [SLOTS];
-  logic        [    SLOTS-1:0] slot;
-  logic        [    SLOTS-1:0] value;
-  logic        [SRV_REL_W-1:0] rel        [SLOTS];
-  logic        [     TB_W-1:0] anchor_time[SLOTS];
-  logic        [  PHASE_W-1:0] grid_phase [SLOTS];
-  logic        [     TB_W-1:0] offset     [SLOTS];  // anchor minus the predicted anchor
-  logic                        grid_new_2;
-  logic                        clear_2;
+  logic signed [   BIT_SUM_W-1:0] carry;
+  logic signed [   BIT_SUM_W-1:0] carry_in;
+  logic signed [   BIT_SUM_W-1:0] sum        [SLOTS];
+  logic        [       SLOTS-1:0] slot;
+  logic        [       SLOTS-1:0] value;
+  logic        [   SRV_REL_W-1:0] rel        [SLOTS];
+  logic        [        TB_W-1:0] anchor_time[SLOTS];
+  logic        [CELL_PHASE_W-1:0] grid_phase [SLOTS];
+  logic        [        TB_W-1:0] offset     [SLOTS];  // anchor minus the predicted anchor
+  logic                           grid_new_2;
+  logic                           clear_2;
 
   assign carry_in = continued ? carry : '0;
   assign sum[0]   = carry_in + part[0];
@@ -207,20 +207,20 @@ module tcr_servo_bits
   end
 
   // SAM CORRELATOR
-  logic [  SAM_BITS-1:0] history;
-  logic [   COUNT_W-1:0] count;
-  logic [     SLOTS-1:0] match;
-  logic [     SLOTS-1:0] in_search;
-  logic [     SLOTS-1:0] last_search;
-  logic [     SLOTS-1:0] in_tolerance;
-  logic [     SLOTS-1:0] slot_3;
-  logic [     SLOTS-1:0] value_3;
-  logic [ SRV_REL_W-1:0] rel_3        [SLOTS];
-  logic [      TB_W-1:0] anchor_time_3[SLOTS];
-  logic [   PHASE_W-1:0] grid_phase_3 [SLOTS];
-  logic [   COUNT_W-1:0] last_count;
-  logic [MISMATCH_W-1:0] allowed;
-  logic                  clear_3;
+  logic [    SAM_BITS-1:0] history;
+  logic [     COUNT_W-1:0] count;
+  logic [       SLOTS-1:0] match;
+  logic [       SLOTS-1:0] in_search;
+  logic [       SLOTS-1:0] last_search;
+  logic [       SLOTS-1:0] in_tolerance;
+  logic [       SLOTS-1:0] slot_3;
+  logic [       SLOTS-1:0] value_3;
+  logic [   SRV_REL_W-1:0] rel_3        [SLOTS];
+  logic [        TB_W-1:0] anchor_time_3[SLOTS];
+  logic [CELL_PHASE_W-1:0] grid_phase_3 [SLOTS];
+  logic [     COUNT_W-1:0] last_count;
+  logic [  MISMATCH_W-1:0] allowed;
+  logic                    clear_3;
 
   always_comb begin
     last_count = COUNT_W'(SAM_BITS - 1) + (ctl.cfg.sam_search == '0 ? COUNT_W'(1)
@@ -291,15 +291,15 @@ module tcr_servo_bits
   end
 
   // SAM REPORT
-  logic [  SLOTS-1:0] candidate;
-  logic               found_now;
-  logic               pick;  // slot of the SAM
-  logic               found;
-  logic               search_end;
-  logic               sam_done;  // SAM found since the rise
-  logic               disarmed;
-  logic [   TB_W-1:0] sam_anchor;
-  logic [PHASE_W-1:0] sam_phase;
+  logic [       SLOTS-1:0] candidate;
+  logic                    found_now;
+  logic                    pick;  // slot of the SAM
+  logic                    found;
+  logic                    search_end;
+  logic                    sam_done;  // SAM found since the rise
+  logic                    disarmed;
+  logic [        TB_W-1:0] sam_anchor;
+  logic [CELL_PHASE_W-1:0] sam_phase;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin

@@ -4,21 +4,21 @@ interface tcr_servo_cfg_if;
   import tcr_servo_pkg::*;
 
   // live values, with the zone entry and zone of zone_sel in this clock
-  servo_cfg_t                    live;
-  logic                          enable;
-  logic                          enable_set;  // pulse, write completing this clock sets enable from 0
-  logic                          enable_clear;  // pulse, write completing this clock clears enable
-  logic                          search_write;  // pulse, write of CTRL.search = 1 completing this clock
+  servo_cfg_t live;
+  logic enable;
+  logic enable_set;  // pulse, write completing this clock sets enable from 0
+  logic enable_clear;  // pulse, write completing this clock clears enable
+  logic search_write;  // pulse, write of CTRL.search = 1 completing this clock
 
   // timebase and status
-  logic        [       TB_W-1:0] timebase;  // 8n in clock n
-  servo_mode_e                   mode;
-  logic                          gate;
-  logic        [     MISS_W-1:0] misses;
-  logic                          expected_held;
-  logic        [    WEDGE_W-1:0] expected;
-  logic        [   PERIOD_W-1:0] period_est;
-  logic        [     EVENTS-1:0] events;  // pulses, high in the clock of the port event
+  logic [TB_W-1:0] timebase;  // 8n in clock n
+  servo_mode_e mode;
+  logic gate;
+  logic [MISS_W-1:0] misses;
+  logic expected_held;
+  logic [WEDGE_W-1:0] expected;
+  logic [PERIOD_W-1:0] period_est;
+  logic [EVENTS-1:0] events;  // pulses, high in the clock of the port event
 
   modport regs(
       output live, enable, enable_set, enable_clear, search_write,

@@ -4,29 +4,29 @@ interface tcr_servo_det_if;
   import tcr_servo_pkg::*;
 
   // blocks, BLOCK_LAT after the block end clock
-  logic                         block_done;
-  logic                         block_qualified;
-  logic signed [     VEC_W-1:0] block_vec_i;  // blocks b-1 and b, scaled and saturated
-  logic signed [     VEC_W-1:0] block_vec_q;
+  logic                           block_done;
+  logic                           block_qualified;
+  logic signed [       VEC_W-1:0] block_vec_i;  // blocks b-1 and b, scaled and saturated
+  logic signed [       VEC_W-1:0] block_vec_q;
 
   // SAM, SAM_DET_LAT after the window end clock
-  logic                         sam_found;
-  logic        [      TB_W-1:0] sam_anchor;
-  logic        [tcr_servo_pkg::PHASE_W-1:0] sam_phase;  // p_g
-  logic                         search_end;  // SEARCH, last tested bit without a match
+  logic                           sam_found;
+  logic        [        TB_W-1:0] sam_anchor;
+  logic        [CELL_PHASE_W-1:0] sam_phase;  // p_g
+  logic                           search_end;  // SEARCH, last tested bit without a match
 
   // Gray field, before burst A's window
-  logic                         gray_done;
-  logic        [   TRACK_W-1:0] gray_track;  // binary
-  logic        [   WEDGE_W-1:0] gray_wedge;
-  logic                         gray_parity_ok;
-  logic        [ SRV_REL_W-1:0] gray_rel_min;
+  logic                           gray_done;
+  logic        [     TRACK_W-1:0] gray_track;  // binary
+  logic        [     WEDGE_W-1:0] gray_wedge;
+  logic                           gray_parity_ok;
+  logic        [   SRV_REL_W-1:0] gray_rel_min;
 
   // coasting phase p(coast_sample), valid once that sample has passed
-  logic        [tcr_servo_pkg::PHASE_W-1:0] coast_phase;
+  logic        [CELL_PHASE_W-1:0] coast_phase;
 
   // high in clock W, the clock that holds the last sample of burst D's window
-  logic                         field_end;
+  logic                           field_end;
 
   modport phase(output coast_phase, field_end);
   modport corr(output block_done, block_qualified, block_vec_i, block_vec_q);

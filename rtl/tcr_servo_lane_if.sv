@@ -5,7 +5,7 @@ interface tcr_servo_lane_if;
   import tcr_pkg::LANE_W;
   import tcr_servo_pkg::*;
 
-  localparam int unsigned GRID_INDEX_W = PHASE_W - PHASE_FRAC_W - 1;  // grid points, 2 cells apart
+  localparam int unsigned GRID_INDEX_W = CELL_PHASE_W - PHASE_FRAC_W - 1;  // grid points, 2 cells apart
 
   // SAMPLES, in their own clock
   logic                                     run;  // ctl.run of the clock

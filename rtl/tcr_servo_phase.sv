@@ -15,8 +15,8 @@ module tcr_servo_phase
   // Taps 0 to LANES+1 hold lanes -1 to LANES, so the neighbours of lanes 0
   // and 7 in the adjacent clocks come from their own accumulators.
   localparam int unsigned TAPS = LANES + 2;
-  localparam int unsigned CELL_W = PHASE_W - PHASE_FRAC_W;
-  localparam int unsigned GRID_INDEX_W = PHASE_W - PHASE_FRAC_W - 1;
+  localparam int unsigned CELL_W = CELL_PHASE_W - PHASE_FRAC_W;
+  localparam int unsigned GRID_INDEX_W = CELL_PHASE_W - PHASE_FRAC_W - 1;
   localparam int unsigned GRID_LSB = PHASE_FRAC_W + 1;
   localparam int unsigned WINDOW_BIT = PHASE_FRAC_W;  // r >= 2^24 outside a window
   localparam int unsigned HALF_BIT = PHASE_FRAC_W - 1;  // r >= 2^23 from the grid point on
@@ -26,16 +26,16 @@ module tcr_servo_phase
   localparam int unsigned LEAD_SHIFT = STEP_SHIFT + 2;  // field end runs 4 clocks ahead
   localparam int unsigned LANE_IDX_W = $clog2(LANES);
   localparam int unsigned TAP_W = $clog2(TAPS);
-  localparam logic [PHASE_W-1:0] HALF_CELL = PHASE_W'(1) << HALF_BIT;
+  localparam logic [CELL_PHASE_W-1:0] HALF_CELL = CELL_PHASE_W'(1) << HALF_BIT;
   localparam logic [CELL_W-1:0] FIELD_BASE = CELL_W'(GRAY_END_CELLS);
   localparam logic [CELL_W-1:0] BURST_FLOOR = CELL_W'(BURST_MIN);
   localparam logic [CELL_W-1:0] EDGE = CELL_W'(BURST_EDGE_CELLS);
   localparam logic [1:0] LAST_BURST = 2'(BURSTS - 1);
 
-  function automatic logic [PHASE_W-1:0] lane_multiple(input logic [FREQ_W-1:0] freq,
-                                                       input int unsigned tap);
-    logic [PHASE_W-1:0] f;
-    f = PHASE_W'(freq);
+  function automatic logic [CELL_PHASE_W-1:0] lane_multiple(input logic [FREQ_W-1:0] freq,
+                                                            input int unsigned tap);
+    logic [CELL_PHASE_W-1:0] f;
+    f = CELL_PHASE_W'(freq);
     case (tap)
       0: lane_multiple = '0 - f;
       1: lane_multiple = '0;
@@ -55,12 +55,12 @@ module tcr_servo_phase
   endfunction
 
   // LANE PHASES
-  logic [ FREQ_W-1:0] freq;
-  logic [PHASE_W-1:0] step;
-  logic [PHASE_W-1:0] lane_phase[TAPS];
-  logic               rise;
+  logic [      FREQ_W-1:0] freq;
+  logic [CELL_PHASE_W-1:0] step;
+  logic [CELL_PHASE_W-1:0] lane_phase[TAPS];
+  logic                    rise;
 
-  assign step = PHASE_W'(freq) << STEP_SHIFT;
+  assign step = CELL_PHASE_W'(freq) << STEP_SHIFT;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -141,25 +141,25 @@ module tcr_servo_phase
   end
 
   // BIT WINDOWS
-  logic [DELTA_W-1:0] delta;
-  logic [DELTA_W-1:0] delta_now;
-  logic               grid_on;
-  logic               grid_now;
-  logic               window_open;  // window in progress at the clock's end gives a bit
-  logic               open_next;
-  logic [PHASE_W-1:0] offset                                                            [TAPS];
-  logic [   TAPS-1:0] in_window;
-  logic [   TAPS-1:0] past_half;
-  logic [  LANES-1:0] win_last;
-  logic [  LANES-1:0] win_strobe;
-  logic [  LANES-1:0] win_anchor;
+  logic [     DELTA_W-1:0] delta;
+  logic [     DELTA_W-1:0] delta_now;
+  logic                    grid_on;
+  logic                    grid_now;
+  logic                    window_open;  // window in progress at the clock's end gives a bit
+  logic                    open_next;
+  logic [CELL_PHASE_W-1:0] offset                                                            [TAPS];
+  logic [        TAPS-1:0] in_window;
+  logic [        TAPS-1:0] past_half;
+  logic [       LANES-1:0] win_last;
+  logic [       LANES-1:0] win_strobe;
+  logic [       LANES-1:0] win_anchor;
 
   assign delta_now = ctl.grid_set ? ctl.grid_delta : delta;
   assign grid_now  = ctl.run && (ctl.grid_set || (grid_on && !ctl.grid_drop && !rise));
 
   always_comb begin
     for (int k = 0; k < TAPS; k++) begin
-      offset[k]    = lane_phase[k] - PHASE_W'(delta_now) + HALF_CELL;
+      offset[k]    = lane_phase[k] - CELL_PHASE_W'(delta_now) + HALF_CELL;
       in_window[k] = !offset[k][WINDOW_BIT];
       past_half[k] = offset[k][HALF_BIT];
     end
@@ -222,19 +222,19 @@ module tcr_servo_phase
   // BURST WINDOWS
   // Wedge phase in whole cells for lanes 0 to 8, then the compare against
   // the current burst in the next clock.
-  logic [PHASE_W-1:0] reference;
-  logic [PHASE_W-1:0] reference_now;
-  logic               reference_on;
-  logic               reference_on_now;
-  logic [ CELL_W-1:0] wedge_cells      [LANES+1];
-  logic               wedge_valid;
-  logic               wedge_clear;
-  logic [        1:0] burst;
-  logic               bursts_over;
-  logic [        1:0] burst_now;
-  logic               over_now;
-  logic [    LANES:0] burst_in;
-  logic [  LANES-1:0] burst_last;
+  logic [CELL_PHASE_W-1:0] reference;
+  logic [CELL_PHASE_W-1:0] reference_now;
+  logic                    reference_on;
+  logic                    reference_on_now;
+  logic [      CELL_W-1:0] wedge_cells      [LANES+1];
+  logic                    wedge_valid;
+  logic                    wedge_clear;
+  logic [             1:0] burst;
+  logic                    bursts_over;
+  logic [             1:0] burst_now;
+  logic                    over_now;
+  logic [         LANES:0] burst_in;
+  logic [       LANES-1:0] burst_last;
 
   assign reference_now    = ctl.ref_set ? ctl.ref_phase : reference;
   assign reference_on_now = ctl.run && (ctl.ref_set || (reference_on && !rise));
@@ -293,17 +293,17 @@ module tcr_servo_phase
   // FIELD END
   // The same wedge phase four clocks ahead, against burst D's upper limit
   // only, so the end flag is ready in the clock of the window's last sample.
-  logic [PHASE_W-1:0] lead_reference;
-  logic               lead_on;
-  logic               lead_valid;
-  logic [ CELL_W-1:0] lead_cells                                                       [LANES];
-  logic               ahead_valid;
-  logic [  LANES-1:0] ahead;  // at or past the limit, four clocks ahead of the samples
-  logic               next_valid;
-  logic [  LANES-1:0] next_ahead;
-  logic               field_done;
-  logic               field_end;
-  logic               crossing;
+  logic [CELL_PHASE_W-1:0] lead_reference;
+  logic                    lead_on;
+  logic                    lead_valid;
+  logic [      CELL_W-1:0] lead_cells                                                       [LANES];
+  logic                    ahead_valid;
+  logic [       LANES-1:0] ahead;  // at or past the limit, four clocks ahead of the samples
+  logic                    next_valid;
+  logic [       LANES-1:0] next_ahead;
+  logic                    field_done;
+  logic                    field_end;
+  logic                    crossing;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -316,7 +316,7 @@ module tcr_servo_phase
       next_ahead     <= '0;
     end else begin
       if (ctl.ref_set) begin
-        lead_reference <= ctl.ref_phase - (PHASE_W'(freq) << LEAD_SHIFT);
+        lead_reference <= ctl.ref_phase - (CELL_PHASE_W'(freq) << LEAD_SHIFT);
       end
       lead_on     <= reference_on_now;
       lead_valid  <= lead_on && ctl.run && !rise;
@@ -362,14 +362,14 @@ module tcr_servo_phase
   // COASTING PHASE
   // The phase of the coasting sample is taken as that sample passes. A
   // sample at or before the rise takes the phase of the rise, which is 0.
-  logic [PHASE_W-1:0] coast_pick;
-  logic               coast_take;
-  logic               coast_zero;
-  logic               coast_pending;
-  logic               coast_pending_now;
-  logic               coast_here;
-  logic               coast_passed;
-  logic [PHASE_W-1:0] coast_phase;
+  logic [CELL_PHASE_W-1:0] coast_pick;
+  logic                    coast_take;
+  logic                    coast_zero;
+  logic                    coast_pending;
+  logic                    coast_pending_now;
+  logic                    coast_here;
+  logic                    coast_passed;
+  logic [CELL_PHASE_W-1:0] coast_phase;
 
   assign coast_here = ctl.coast_sample[TB_W-1:LANE_IDX_W] == ctl.timebase[TB_W-1:LANE_IDX_W];
   assign coast_passed = $signed(ctl.coast_sample - ctl.timebase) <= 0;

@@ -6,7 +6,7 @@ package tcr_servo_pkg;
   localparam int unsigned TB_W = 40;  // sample time
   localparam int unsigned FREQ_W = 24;  // cells per sample, 24 fraction bits
   localparam int unsigned PHASE_FRAC_W = 24;
-  localparam int unsigned PHASE_W = 36;  // cells modulo 4,096, 24 fraction bits
+  localparam int unsigned CELL_PHASE_W = 36;  // cells modulo 4,096, 24 fraction bits
   localparam int unsigned DELTA_W = 26;  // grid offset modulo 4 cells
   localparam int unsigned SINE_ADDR_W = 6;
   localparam int unsigned SINE_W = 8;
@@ -106,47 +106,47 @@ package tcr_servo_pkg;
 
   // RESULT
   typedef struct packed {
-    logic                  found;
-    logic                  coasted;
-    logic                  lost;
-    logic                  zone_change;
-    logic                  restart;
-    logic                  parity_err;
-    logic                  wedge_mismatch;
-    logic                  zero_den;
-    logic [1:0]            mode;
-    logic [ZONE_W-1:0]     zone;
-    logic [TRACK_W-1:0]    track;
-    logic [WEDGE_W-1:0]    wedge;
-    logic [SRV_REL_W-1:0]  rel_min;
-    logic [AMP_W-1:0]      a;
-    logic [AMP_W-1:0]      b;
-    logic [AMP_W-1:0]      c;
-    logic [AMP_W-1:0]      d;
-    logic [DIFF_W-1:0]     n;
-    logic [DIFF_W-1:0]     q;
-    logic [PES_W-1:0]      pes_n;
-    logic [PES_W-1:0]      pes_q;
-    logic [31:0]           anchor;
-    logic [31:0]           interval;
+    logic                 found;
+    logic                 coasted;
+    logic                 lost;
+    logic                 zone_change;
+    logic                 restart;
+    logic                 parity_err;
+    logic                 wedge_mismatch;
+    logic                 zero_den;
+    logic [1:0]           mode;
+    logic [ZONE_W-1:0]    zone;
+    logic [TRACK_W-1:0]   track;
+    logic [WEDGE_W-1:0]   wedge;
+    logic [SRV_REL_W-1:0] rel_min;
+    logic [AMP_W-1:0]     a;
+    logic [AMP_W-1:0]     b;
+    logic [AMP_W-1:0]     c;
+    logic [AMP_W-1:0]     d;
+    logic [DIFF_W-1:0]    n;
+    logic [DIFF_W-1:0]    q;
+    logic [PES_W-1:0]     pes_n;
+    logic [PES_W-1:0]     pes_q;
+    logic [31:0]          anchor;
+    logic [31:0]          interval;
   } servo_result_t;
 
   // Wedge fields the sequencer hands to result assembly
   typedef struct packed {
-    logic                  found;
-    logic                  coasted;
-    logic                  lost;
-    logic                  zone_change;
-    logic                  restart;
-    logic                  parity_err;
-    logic                  wedge_mismatch;
-    logic [1:0]            mode;
-    logic [ZONE_W-1:0]     zone;
-    logic [TRACK_W-1:0]    track;
-    logic [WEDGE_W-1:0]    wedge;
-    logic [SRV_REL_W-1:0]  rel_min;
-    logic [31:0]           anchor;
-    logic [31:0]           interval;
+    logic                 found;
+    logic                 coasted;
+    logic                 lost;
+    logic                 zone_change;
+    logic                 restart;
+    logic                 parity_err;
+    logic                 wedge_mismatch;
+    logic [1:0]           mode;
+    logic [ZONE_W-1:0]    zone;
+    logic [TRACK_W-1:0]   track;
+    logic [WEDGE_W-1:0]   wedge;
+    logic [SRV_REL_W-1:0] rel_min;
+    logic [31:0]          anchor;
+    logic [31:0]          interval;
   } servo_wedge_t;
 
   // EVENTS

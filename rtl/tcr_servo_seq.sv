@@ -111,7 +111,7 @@ module tcr_servo_seq
   logic commit_miss;
   logic [TB_W-1:0] anchor;
   logic [RESULT_ANCHOR_W-1:0] interval;
-  logic [tcr_servo_pkg::PHASE_W-1:0] phase_hold;
+  logic [CELL_PHASE_W-1:0] phase_hold;
   logic [MISS_W-1:0] misses_next;
   logic miss_lost;
   logic [PERIOD_W-1:0] period_next;
@@ -553,8 +553,8 @@ module tcr_servo_seq
   end
 
   // WEDGE PHASE REFERENCE
-  logic                              ref_set;
-  logic [tcr_servo_pkg::PHASE_W-1:0] ref_phase;
+  logic                    ref_set;
+  logic [CELL_PHASE_W-1:0] ref_phase;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
