@@ -33,7 +33,7 @@ module tcr_retry_regs_chk
   else $error("pready outside an access phase");
 
   a_no_wait :
-  assert property (disable iff (!rst_n) psel && penable |-> pready)
+  assert property (rst_n && psel && penable |-> pready)
   else $error("access phase with a wait state");
 
   a_pslverr_access :

@@ -1049,14 +1049,16 @@ task automatic test_counter_saturation();
   longint start;
 
   // one step below the top, CNT_FAILED at it, CNT_TRIALS 2 below
-  preset_counters('{COUNTER_TOP - 1, COUNTER_TOP - 1, COUNTER_TOP, COUNTER_TOP - 1, COUNTER_TOP - 1, COUNTER_TOP - 2});
+  preset_counters('{COUNTER_TOP - 1, COUNTER_TOP - 1, COUNTER_TOP, COUNTER_TOP - 1,
+                    COUNTER_TOP - 1, COUNTER_TOP - 2});
 
   // CNT_TRIALS crosses the top with a step of 4
   p = play_of(build_easy(seed * 10 + 1));
   expect_outcome(p, 1'b0);
   send(p);
   wait_drained();
-  expect_counters('{COUNTER_TOP, COUNTER_TOP, COUNTER_TOP, COUNTER_TOP - 1, COUNTER_TOP - 1, COUNTER_TOP}, "first sector");
+  expect_counters('{COUNTER_TOP, COUNTER_TOP, COUNTER_TOP, COUNTER_TOP - 1, COUNTER_TOP - 1,
+                    COUNTER_TOP}, "first sector");
 
   // increments at the top
   p = play_of(build_rt1(seed * 10 + 2, 1'b0));
@@ -1069,7 +1071,8 @@ task automatic test_counter_saturation();
   expect_status(p, 1'b0, 6, 32, 2, 5);
   send(p);
   wait_drained();
-  expect_counters('{COUNTER_TOP, COUNTER_TOP, COUNTER_TOP, COUNTER_TOP, COUNTER_TOP - 1, COUNTER_TOP}, "recovered and failed sectors at the top");
+  expect_counters('{COUNTER_TOP, COUNTER_TOP, COUNTER_TOP, COUNTER_TOP, COUNTER_TOP - 1,
+                    COUNTER_TOP}, "recovered and failed sectors at the top");
 
   // CNT_DROPPED reaches the top, holds there, and a clear in the cycle of
   // the next overrun leaves that overrun
@@ -1091,7 +1094,8 @@ task automatic test_counter_saturation();
   wait_played();
   sink.mode = READY_ALWAYS;
   wait_drained();
-  expect_counters('{COUNTER_TOP, COUNTER_TOP, COUNTER_TOP, COUNTER_TOP, 1, COUNTER_TOP}, "held sectors delivered at the top");
+  expect_counters('{COUNTER_TOP, COUNTER_TOP, COUNTER_TOP, COUNTER_TOP, 1, COUNTER_TOP},
+                  "held sectors delivered at the top");
 
   // clears in the update cycles of CNT_CAPTURED and CNT_TRIALS at the top
   hold_last <= 1'b1;
@@ -1172,7 +1176,8 @@ task automatic test_reset_apb_setup();
   set_cfg(5, 3);
   reg_write(RA_TRIAL_COUNT, 3);
   access_across_reset(1'b0, RA_RETRY_CFG, 0, value);
-  if (value != cfg_reset) fail($sformatf("RETRY_CFG 0x%08h across reset, reset value 0x%08h", value, cfg_reset));
+  if (value != cfg_reset)
+    fail($sformatf("RETRY_CFG 0x%08h across reset, reset value 0x%08h", value, cfg_reset));
   access_across_reset(1'b0, RA_TRIAL_COUNT, 0, value);
   if (value != 32'(COUNT_DEFAULT))
     fail($sformatf("TRIAL_COUNT %0d across reset, reset value %0d", value, COUNT_DEFAULT));

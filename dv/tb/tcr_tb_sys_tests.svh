@@ -367,6 +367,7 @@
         retry_expected.delete();
         retry_in_packet = 1'b0;
         retry_hold = 1'b0;
+        sys_config.enable = 1'b1;
         if (retry_tvalid !== 1'b0 || retry_pready !== 1'b0 || retry_evt_protocol !== 1'b0 || retry_evt_overrun !== 1'b0)
           fail("retry tvalid, pready or an event not low in reset");
         return;
@@ -398,6 +399,11 @@
       if (!retry_in_packet && retry_tvalid === 1'b1) retry_start_packet(at);
       if (retry_in_packet && retry_tvalid === 1'b1 && retry_tready === 1'b1) retry_accept_beat(at);
       slots_held -= slots_freed;
+
+      // CTRL.enable from the end of its write's access cycle
+      if (retry_psel === 1'b1 && retry_penable === 1'b1 && retry_pready === 1'b1 && retry_pslverr !== 1'b1 &&
+          retry_pwrite === 1'b1 && retry_paddr === tcr_retry_pkg::RA_CTRL && retry_pstrb[0] === 1'b1)
+        sys_config.enable = retry_pwdata[0];
     endfunction
 
     task automatic sys_monitor();
@@ -960,6 +966,68 @@
       sys_final_checks();
     endtask
 
+    // TEST 9: CTRL.ENABLE IN MID-TRAFFIC
+    // Four defect sectors back to back, each failed by the channel. Enable
+    // is cleared in the middle of the first, which still completes, and set
+    // in the middle of the third, whose rest carries no first symbol. The
+    // second and third are ignored without an event, and the fourth is
+    // recovered. A second read with enable set throughout follows.
+    task automatic wait_tap_sector(int seq, int count);
+      longint give_up = cycle + 40_000;
+      while (!(tap_open && tap_current.seq == (seq & SEQ_MASK) && tap_count >= count)) begin
+        if (cycle > give_up) $fatal(1, "watchdog: tap seq %0d never reached symbol %0d (step '%s')", seq, count, step);
+        @(posedge clk);
+      end
+    endtask
+
+    task automatic test_sys_retry_enable();
+      int seq;
+      sys_start(90_000);
+      tap_enable(1'b1);
+
+      step = "enable cleared and set in mid-sector";
+      lay_sectors(4);
+      foreach (laid[i]) write_pair_defect(laid[i]);
+      seq = seq_now();
+      fork
+        read_outcomes('{OUTCOME_FAIL, OUTCOME_FAIL, OUTCOME_FAIL, OUTCOME_FAIL});
+        begin
+          wait_tap_sector(seq, 1500);
+          retry_write(tcr_retry_pkg::RA_CTRL, 32'h0);
+          $display("cycle %0d: CTRL.enable cleared at tap symbol %0d of seq %0d", cycle, tap_count, seq);
+          wait_tap_sector(seq + 2, 1500);
+          retry_write(tcr_retry_pkg::RA_CTRL, 32'h1);
+          $display("cycle %0d: CTRL.enable set at tap symbol %0d of seq %0d", cycle, tap_count, seq + 2);
+        end
+      join
+      retry_drain();
+      expect_recovered(seq, step);
+      expect_recovered(seq + 3, step);
+      for (int i = 1; i <= 2; i++) begin
+        if (retry_index(seq + i) >= 0)
+          fail($sformatf("%s: seq %0d delivered, offered with enable clear", step, seq + i));
+        if (captured_index(seq + i) >= 0)
+          fail($sformatf("%s: seq %0d captured, offered with enable clear", step, seq + i));
+      end
+      if (protocol_seen != 0 || overruns_seen != 0)
+        fail($sformatf("%s: %0d protocol errors and %0d overruns", step, protocol_seen, overruns_seen));
+      retry_check(tcr_retry_pkg::RA_CNT_CAPTURED, 32'd2, "CNT_CAPTURED");
+      retry_check(tcr_retry_pkg::RA_CTRL, 32'h1, "CTRL");
+
+      step = "enable set throughout";
+      lay_sectors(2);
+      foreach (laid[i]) write_pair_defect(laid[i]);
+      seq = seq_now();
+      read_outcomes('{OUTCOME_FAIL, OUTCOME_FAIL});
+      retry_drain();
+      expect_recovered(seq, step);
+      expect_recovered(seq + 1, step);
+      retry_check(tcr_retry_pkg::RA_CNT_CAPTURED, 32'd4, "CNT_CAPTURED");
+
+      tap_enable(1'b0);
+      sys_final_checks();
+    endtask
+
     task automatic run_sys_test(output bit found);
       found = 1'b1;
       case (test_name)
@@ -971,6 +1039,7 @@
         "sys_fragment_slot": test_sys_fragment_slot();
         "sys_low_snr": test_sys_low_snr();
         "sys_retry_reset": test_sys_retry_reset();
+        "sys_retry_enable": test_sys_retry_enable();
         default: found = 1'b0;
       endcase
     endtask
