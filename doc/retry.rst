@@ -36,6 +36,8 @@ read channel's specification.
   reset value, and capture waits for a first symbol.
 - There is no initialization after reset. An APB access and a first symbol in
   the first cycle after reset are served as in any other cycle.
+- An APB access whose setup phase or first access cycle falls in reset is
+  held by the low ``pready`` and completes in the first cycle after reset.
 - The AXI4-Stream receiver must share the block's reset, as in the read
   channel. A reset in mid-packet leaves that packet without ``tlast``.
 

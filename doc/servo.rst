@@ -36,7 +36,8 @@ eight, constrained at 2,590 ps), and one synchronous active-low reset,
 - Reset ends all activity. Every register, counter and sticky bit returns to
   its reset value, a result in flight is lost and the block is IDLE.
 - There is no initialization after reset. An APB access in clock 0 is served
-  as in any other clock.
+  as in any other clock. An access whose setup phase or first access cycle
+  falls in reset is held by the low ``pready`` and completes in clock 0.
 
 Ports
 -----
