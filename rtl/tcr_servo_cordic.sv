@@ -10,8 +10,7 @@ module tcr_servo_cordic
           tcr_servo_vec_if.result_source result
 );
 
-  localparam int unsigned ITER_PER_STAGE = 2;
-  localparam int unsigned STAGES = CORDIC_ITER / ITER_PER_STAGE;
+  localparam int unsigned STAGES = CORDIC_ITER;
   localparam int unsigned TAG_W = 3;
   localparam int unsigned EXT_W = CORDIC_W - VEC_W;
   localparam logic [ANGLE_W-1:0] HALF_TURN = ANGLE_W'(1) << (ANGLE_W - 1);
@@ -97,7 +96,9 @@ module tcr_servo_cordic
   end
 
   // PIPELINE
-  // Stage 0 holds the pre-rotated vector, stage s the vector after 2s iterations.
+  // Stage 0 holds the pre-rotated vector, stage s the vector after s
+  // iterations. Two iterations in one stage are two 22-bit adds in series,
+  // which synthesis missed the clock with, so each stage does one.
   logic    [STAGES:0]            stage_valid;
   logic    [STAGES:0][TAG_W-1:0] stage_tag;
   vector_t [STAGES:0]            stage_vec;
@@ -116,10 +117,6 @@ module tcr_servo_cordic
   end
 
   for (genvar s = 1; s <= STAGES; s++) begin : g_stage
-    vector_t first;
-
-    assign first = rotate(stage_vec[s-1], ITER_PER_STAGE * (s - 1));
-
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         stage_valid[s] <= 1'b0;
@@ -130,23 +127,14 @@ module tcr_servo_cordic
 
     always_ff @(posedge clk) begin
       stage_tag[s] <= stage_tag[s-1];
-      stage_vec[s] <= rotate(first, ITER_PER_STAGE * (s - 1) + 1);
+      stage_vec[s] <= rotate(stage_vec[s-1], s - 1);
     end
   end
 
   // OUTPUT
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      result.valid <= 1'b0;
-    end else begin
-      result.valid <= stage_valid[STAGES];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    result.tag       <= stage_tag[STAGES];
-    result.magnitude <= stage_vec[STAGES].x;
-    result.phase     <= stage_vec[STAGES].z;
-  end
+  assign result.valid     = stage_valid[STAGES];
+  assign result.tag       = stage_tag[STAGES];
+  assign result.magnitude = stage_vec[STAGES].x;
+  assign result.phase     = stage_vec[STAGES].z;
 
 endmodule

@@ -5,6 +5,8 @@ package tcr_servo_pkg;
   // TIMEBASE AND PHASE
   localparam int unsigned TB_W = 40;  // sample time
   localparam int unsigned FREQ_W = 24;  // cells per sample, 24 fraction bits
+  localparam logic [FREQ_W-1:0] FREQ_MIN = 24'h10_0000;  // 16 samples per cell
+  localparam logic [FREQ_W-1:0] FREQ_MAX = 24'h40_0000;  // 4 samples per cell
   localparam int unsigned PHASE_FRAC_W = 24;
   localparam int unsigned CELL_PHASE_W = 36;  // cells modulo 4,096, 24 fraction bits
   localparam int unsigned DELTA_W = 26;  // grid offset modulo 4 cells
@@ -63,7 +65,7 @@ package tcr_servo_pkg;
   localparam int unsigned BLOCK_LAT = 6;  // block end clock to block_done
   localparam int unsigned SAM_DET_LAT = 5;  // window end clock to sam_found, search_end
   localparam int unsigned BURST_LAT = 6;  // burst window end clock to its CORDIC input
-  localparam int unsigned CORDIC_LAT = 10;  // input to output
+  localparam int unsigned CORDIC_LAT = 17;  // input to output
 
   // MODES
   typedef enum logic [1:0] {

@@ -264,7 +264,23 @@ module tcr_servo_regs
   end
 
   // LIVE VALUES
-  assign cfg.live.freq = zone_freq[zone_sel];
+  // Each entry is clamped on its own, so that only the zone mux lies between
+  // zone_sel and the sample path's phase.
+  logic [ZONES-1:0][FREQ_W-1:0] zone_freq_clamped;
+
+  always_comb begin
+    for (int z = 0; z < ZONES; z++) begin
+      if (zone_freq[z] < FREQ_MIN) begin
+        zone_freq_clamped[z] = FREQ_MIN;
+      end else if (zone_freq[z] > FREQ_MAX) begin
+        zone_freq_clamped[z] = FREQ_MAX;
+      end else begin
+        zone_freq_clamped[z] = zone_freq[z];
+      end
+    end
+  end
+
+  assign cfg.live.freq = zone_freq_clamped[zone_sel];
   assign cfg.live.period = zone_period_value[zone_sel];
   assign cfg.live.zone = zone_sel;
   assign cfg.live.pad = format_word[PAD_LSB+:PAD_W];

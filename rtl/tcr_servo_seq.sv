@@ -173,6 +173,7 @@ module tcr_servo_seq
   assign decide_miss = close_pipe[SAM_DET_LAT-1] && !decided && !take_sam && !clear;
 
   // TIME COMPARES
+  logic            rise_due;
   logic            rise_next;
   logic            rise_match;
   logic            close_now;
@@ -181,8 +182,9 @@ module tcr_servo_seq
   logic [TB_W-1:0] late_diff;
 
   assign rise_match = timebase == rise_before;
-  assign rise_next = active && !gate && low_count == '0 && !clear && !request
+  assign rise_due = active && !gate && low_count == '0
       && (wait_search || (wait_track && (late || rise_match)));
+  assign rise_next = rise_due && !clear && !request;
 
   assign coast_diff = pred_sample - timebase_next;
   assign close_diff = timebase - close_limit;
@@ -261,7 +263,10 @@ module tcr_servo_seq
     end
   end
 
-  assign ctl.rise_next = rise_next;
+  // The sample path takes the rise without the requests of this clock, which
+  // arrive late from the APB port. A rise they cancel leaves the gate low, and
+  // the path's state is reloaded at the next rise.
+  assign ctl.rise_next = rise_due;
   assign ctl.freq_next = cfg.live.freq;
   assign ctl.cfg = wedge_cfg;
   assign ctl.run = gate;
@@ -285,14 +290,11 @@ module tcr_servo_seq
   end
 
   // QUALIFICATION AND GRID
-  logic        [  RUN_W-1:0] run_next;
-  logic        [  RUN_W-1:0] qual_count;
-  logic                      grid_request;
-  logic                      grid_set;
-  logic        [DELTA_W-1:0] grid_delta;
-  logic                      block_valid;
-  logic signed [  VEC_W-1:0] block_x;
-  logic signed [  VEC_W-1:0] block_y;
+  logic [  RUN_W-1:0] run_next;
+  logic [  RUN_W-1:0] qual_count;
+  logic               grid_request;
+  logic               grid_set;
+  logic [DELTA_W-1:0] grid_delta;
 
   always_comb begin
     qual_count = RUN_W'(wedge_cfg.qual_count);
@@ -319,15 +321,12 @@ module tcr_servo_seq
       grid_count  <= '0;
       run_count   <= '0;
       block_blank <= '0;
-      block_valid <= 1'b0;
     end else if (wedge_reset || rise_next) begin
       grid_state  <= GRID_IDLE;
       grid_count  <= '0;
       run_count   <= '0;
       block_blank <= BLANK_W'(BLOCK_LAT);
-      block_valid <= 1'b0;
     end else begin
-      block_valid <= grid_request;
       if (block_blank != '0) begin
         block_blank <= block_blank - BLANK_W'(1);
       end
@@ -356,19 +355,17 @@ module tcr_servo_seq
   end
 
   always_ff @(posedge clk) begin
-    if (grid_request) begin
-      block_x <= det.block_vec_i;
-      block_y <= det.block_vec_q;
-    end
     if (cordic.valid && cordic.tag == TAG_BLOCK && grid_state == GRID_PENDING) begin
       grid_delta <= {cordic.phase, (DELTA_W - ANGLE_W)'(0)};
     end
   end
 
-  assign block.valid = block_valid;
+  // The pair goes to the CORDIC in the block_done clock, so that its phase is
+  // back one clock before the grid becomes active.
+  assign block.valid = grid_request;
   assign block.tag = TAG_BLOCK;
-  assign block.x = block_x;
-  assign block.y = block_y;
+  assign block.x = det.block_vec_i;
+  assign block.y = det.block_vec_q;
 
   assign ctl.grid_set = grid_set;
   assign ctl.grid_delta = grid_delta;

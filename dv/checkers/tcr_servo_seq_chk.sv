@@ -157,9 +157,8 @@ module tcr_servo_seq_chk
   else $error("grid requested without a qualified block");
 
   a_grid_cordic :
-  assert property (@(posedge clk) !rst_n || block_valid == grid_request_q || clear_q || restart_q
-      || rise_next_q)
-  else $error("block vector not one clock after its grid request");
+  assert property (@(posedge clk) !rst_n || block_valid == grid_request)
+  else $error("block vector not in the clock of its grid request");
 
   a_grid_set_time :
   assert property (@(posedge clk) !rst_n || !grid_set
@@ -240,7 +239,7 @@ bind tcr_servo_seq tcr_servo_seq_chk u_chk (
     .block_qualified(det.block_qualified),
     .grid_request   (grid_request),
     .grid_set       (grid_set),
-    .block_valid    (block_valid),
+    .block_valid    (block.valid),
     .sam_found      (det.sam_found),
     .miss           (commit_miss),
     .lost           (miss_lost),

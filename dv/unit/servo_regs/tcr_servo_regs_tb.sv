@@ -168,7 +168,7 @@ module tcr_servo_regs_tb;
     read_expect(SA_ZONE0 + 10'(8 * 2), SR_ZONE_FREQ);
     zone_sel = 4'd3;
     #1;
-    expect_eq("live freq", cfg_bus.live.freq, 24'hFF_FFFF);
+    expect_eq("live freq clamped", cfg_bus.live.freq, FREQ_MAX);
     expect_eq("live period", cfg_bus.live.period, 28'hF7D_0000);
     expect_eq("live zone", cfg_bus.live.zone, 4'd3);
     expect_eq("live burst", cfg_bus.live.burst, 8'h55);
