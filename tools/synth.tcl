@@ -160,7 +160,10 @@ proc note_endpoint {pin unit} {
 foreach pin [all_registers -data_pins] {
   note_endpoint $pin [unit_of [get_full_name $pin]]
 }
-foreach macro [get_cells -filter "is_macro==1" *] {
+# The servo demodulator has no macro, and an empty search is an error.
+set macros {}
+catch {set macros [get_cells -filter "is_macro==1" *]}
+foreach macro $macros {
   foreach pin [get_pins -of_objects $macro -filter "direction==input"] {
     note_endpoint $pin [unit_of [get_full_name $pin]]
   }
