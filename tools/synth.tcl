@@ -162,7 +162,9 @@ foreach pin [all_registers -data_pins] {
 }
 # The servo demodulator has no macro, and an empty search is an error.
 set macros {}
-catch {set macros [get_cells -filter "is_macro==1" *]}
+if {$top ne "tcr_servo_top"} {
+  set macros [get_cells -filter "is_macro==1" *]
+}
 foreach macro $macros {
   foreach pin [get_pins -of_objects $macro -filter "direction==input"] {
     note_endpoint $pin [unit_of [get_full_name $pin]]
