@@ -462,9 +462,9 @@ Modes
 
 The block is IDLE, SEARCH or TRACK. The zone entry and every format, window
 and threshold register are taken at each gate rise, so a write changes only
-later wedges. They are taken in the clock before the rise clock, so a write
-that completes two or more clocks before the rise clock is taken and a later
-one is not. ``zone_sel`` is also taken in the clock before the rise clock.
+later wedges. They are taken in the second clock before the rise clock, so a
+write that completes three or more clocks before the rise clock is taken and a
+later one is not. ``zone_sel`` is taken in the same clock.
 
 IDLE
 ~~~~
@@ -870,8 +870,8 @@ Requests that meet
      - The read returns and holds the new result
    * - A result and a read of RESULT1 to RESULT8
      - The read returns the holding set, unchanged by the result
-   * - A write to a format, window, threshold or zone register in the clock
-       before a gate rise, or in the rise clock
+   * - A write to a format, window, threshold or zone register in one of the
+       two clocks before a gate rise, or in the rise clock
      - The rise takes the old value, the next rise takes the new one
    * - A ``zone_sel`` change or ``CTRL.search`` write and a gate rise in TRACK
      - The gate is high in that clock, so the wedge finishes and SEARCH

@@ -116,6 +116,8 @@ module tcr_servo_seq
   logic miss_lost;
   logic [PERIOD_W-1:0] period_next;
   logic [PRED_W-1:0] pred_next;
+  logic [PRED_W-1:0] pred_found_next;
+  logic [PRED_W-1:0] pred_miss_next;
 
   assign pred_sample = pred[PRED_W-1:PERIOD_FRAC_W];
 
@@ -158,13 +160,17 @@ module tcr_servo_seq
   logic take_gray;
   logic take_field_end;
   logic decide_miss;
+  logic sam_seen;
+  logic search_end_seen;
 
   assign take_block = det.block_done && gate && block_blank == '0 && grid_state == GRID_IDLE
       && !wedge_reset;
-  assign take_sam = det.sam_found && gate && sam_blank == '0 && !decided && !wedge_reset
+  assign sam_seen = det.sam_found && gate && sam_blank == '0 && !decided
       && (wedge_mode == MODE_SEARCH || window_armed || close_pipe != '0);
-  assign take_search_end = det.search_end && gate && sam_blank == '0 && !decided
-      && wedge_mode == MODE_SEARCH && grid_state == GRID_ACTIVE && !wedge_reset;
+  assign search_end_seen = det.search_end && gate && sam_blank == '0 && !decided
+      && wedge_mode == MODE_SEARCH && grid_state == GRID_ACTIVE;
+  assign take_sam = sam_seen && !wedge_reset;
+  assign take_search_end = search_end_seen && !wedge_reset;
   assign take_gray = det.gray_done && gate && found && !clear;
   assign take_field_end = det.field_end && gate && placed && !clear;
 
@@ -245,6 +251,18 @@ module tcr_servo_seq
   assign cfg.gate   = gate;
 
   // WEDGE SNAPSHOT
+  // The values are taken two clocks before the rise clock. The extra register
+  // keeps the zone mux and the APB writes off the sample path's lane phases.
+  servo_cfg_t live_early;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live_early <= '0;
+    end else begin
+      live_early <= cfg.live;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wedge_cfg    <= '0;
@@ -254,12 +272,12 @@ module tcr_servo_seq
       pred_anchor  <= '0;
       close_limit  <= '0;
     end else if (rise_next) begin
-      wedge_cfg    <= cfg.live;
+      wedge_cfg    <= live_early;
       wedge_mode   <= mode;
       search_rules <= mode == MODE_SEARCH;
       coast_sample <= coast_diff[TB_W-1] ? timebase_next : pred_sample;
       pred_anchor  <= pred_sample;
-      close_limit  <= close_base + TB_W'(cfg.live.sam_tol);
+      close_limit  <= close_base + TB_W'(live_early.sam_tol);
     end
   end
 
@@ -267,7 +285,7 @@ module tcr_servo_seq
   // arrive late from the APB port. A rise they cancel leaves the gate low, and
   // the path's state is reloaded at the next rise.
   assign ctl.rise_next = rise_due;
-  assign ctl.freq_next = cfg.live.freq;
+  assign ctl.freq_next = live_early.freq;
   assign ctl.cfg = wedge_cfg;
   assign ctl.run = gate;
   assign ctl.search = search_rules;
@@ -282,8 +300,8 @@ module tcr_servo_seq
     end else if (wedge_reset) begin
       timer_on <= 1'b0;
     end else if (rise_next) begin
-      timer    <= {cfg.live.search_limit, SEARCH_UNIT_W'(0)} - TIMER_W'(1);
-      timer_on <= mode == MODE_SEARCH && cfg.live.search_limit != '0;
+      timer    <= {live_early.search_limit, SEARCH_UNIT_W'(0)} - TIMER_W'(1);
+      timer_on <= mode == MODE_SEARCH && live_early.search_limit != '0;
     end else if (timer != '0) begin
       timer <= timer - TIMER_W'(1);
     end
@@ -369,7 +387,9 @@ module tcr_servo_seq
 
   assign ctl.grid_set = grid_set;
   assign ctl.grid_delta = grid_delta;
-  assign ctl.grid_drop = take_search_end;
+  // The drop and the disarm leave out the requests of this clock, which come
+  // late from the APB port. A restart clears the sample path anyway.
+  assign ctl.grid_drop = search_end_seen;
 
   // SAM WINDOW
   always_ff @(posedge clk) begin
@@ -396,7 +416,7 @@ module tcr_servo_seq
   // decides a window SAM_DET_LAT - 1 clocks after its end clock. The disarm is
   // therefore sent with the miss decision, so windows that end up to the close
   // clock still count.
-  assign ctl.sam_disarm = decide_miss;
+  assign ctl.sam_disarm = close_pipe[SAM_DET_LAT-1] && !decided && !sam_seen;
 
   // DECISION
   logic [  MISS_W-1:0] miss_limit;
@@ -465,16 +485,20 @@ module tcr_servo_seq
     end
   end
 
+  // Both sums are kept apart and picked at the commit, so that no decision
+  // lies in front of the 48-bit adds.
   always_ff @(posedge clk) begin
     if (stage1_found) begin
       period_next <= period_pick;
-      pred_next   <= {anchor, PERIOD_FRAC_W'(0)} + PRED_W'(period_pick);
     end
     if (stage1_miss) begin
       period_next <= period;
-      pred_next   <= pred + PRED_W'(period);
     end
+    pred_found_next <= {anchor, PERIOD_FRAC_W'(0)} + PRED_W'(period_pick);
+    pred_miss_next  <= pred + PRED_W'(period);
   end
+
+  assign pred_next = commit_found ? pred_found_next : pred_miss_next;
 
   // commit
   logic [WEDGE_W-1:0] expected_step;
@@ -588,7 +612,7 @@ module tcr_servo_seq
     if (rise_next) begin
       wedge_next      = '0;
       wedge_next.mode = mode;
-      wedge_next.zone = cfg.live.zone;
+      wedge_next.zone = live_early.zone;
     end
     if (commit_found) begin
       wedge_next.found    = 1'b1;

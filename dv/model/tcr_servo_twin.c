@@ -983,8 +983,8 @@ void tcr_sv_twin_clock(uint64_t adc, int zone_sel, int access, int write, int ad
         sv.rise_late = 0;
     }
 
-    /* Zone entry and formats for the next clock's rise */
-    if (sv.rise_clock == k + 1)
+    /* Zone entry and formats, two clocks before the rise */
+    if (sv.rise_clock == k + 2)
         sv.next_cfg = take_config(zone_sel);
 
     /* APB. A read sees the last-result set of this clock but the sticky bits
