@@ -187,7 +187,15 @@ module tcr_servo_seq
   logic [TB_W-1:0] close_diff;
   logic [TB_W-1:0] late_diff;
 
-  assign rise_match = timebase == rise_before;
+  // The compare is registered from the next clock's timebase. rise_before
+  // settles two clocks after a commit, long before the fall that arms it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rise_match <= 1'b0;
+    end else begin
+      rise_match <= timebase_next == rise_before;
+    end
+  end
   assign rise_due = active && !gate && low_count == '0
       && (wait_search || (wait_track && (late || rise_match)));
   assign rise_next = rise_due && !clear && !request;
