@@ -65,6 +65,8 @@ module tcr_servo_top
   tcr_servo_vec_if cordic_out ();
   tcr_servo_res_if res_bus ();
 
+  logic gate;
+
   // SAMPLE PATH
   tcr_servo_phase u_phase (
       .clk     (clk),
@@ -111,7 +113,7 @@ module tcr_servo_top
       .block     (block_vec.source),
       .cordic    (cordic_out.result_sink),
       .res       (res_bus.seq),
-      .servo_gate(servo_gate)
+      .servo_gate(gate)
   );
 
   // PES AND RESULT
@@ -142,7 +144,10 @@ module tcr_servo_top
   );
 
   // OUTPUTS
-  assign srv_valid          = res_bus.result_valid;
+  // The registered pulses and the gate are held low in every reset clock, the
+  // first one included.
+  assign servo_gate         = gate && rst_n;
+  assign srv_valid          = res_bus.result_valid && rst_n;
   assign srv_found          = res_bus.result.found;
   assign srv_coasted        = res_bus.result.coasted;
   assign srv_lost           = res_bus.result.lost;
@@ -167,12 +172,12 @@ module tcr_servo_top
   assign srv_anchor         = res_bus.result.anchor;
   assign srv_interval       = res_bus.result.interval;
 
-  assign evt_sam_found      = cfg_bus.events[EV_SAM_FOUND];
-  assign evt_result         = cfg_bus.events[EV_RESULT];
-  assign evt_miss           = cfg_bus.events[EV_MISS];
-  assign evt_lost           = cfg_bus.events[EV_LOST];
-  assign evt_search_timeout = cfg_bus.events[EV_SEARCH_TIMEOUT];
-  assign evt_late_gate      = cfg_bus.events[EV_LATE_GATE];
-  assign evt_zone_change    = cfg_bus.events[EV_ZONE_CHANGE];
+  assign evt_sam_found      = cfg_bus.events[EV_SAM_FOUND] && rst_n;
+  assign evt_result         = cfg_bus.events[EV_RESULT] && rst_n;
+  assign evt_miss           = cfg_bus.events[EV_MISS] && rst_n;
+  assign evt_lost           = cfg_bus.events[EV_LOST] && rst_n;
+  assign evt_search_timeout = cfg_bus.events[EV_SEARCH_TIMEOUT] && rst_n;
+  assign evt_late_gate      = cfg_bus.events[EV_LATE_GATE] && rst_n;
+  assign evt_zone_change    = cfg_bus.events[EV_ZONE_CHANGE] && rst_n;
 
 endmodule
