@@ -68,16 +68,19 @@ module tcr_servo_bits
   anchor_t                     anchor_open_now;
   anchor_t                     anchor_end      [  SLOTS];
 
+  // Window ends before each lane, counted up to two with OR chains rather
+  // than an adder chain.
   always_comb begin
-    logic [SEG_W-1:0] seen;
-    seen = '0;
+    logic one;
+    logic two;
+    one = 1'b0;
+    two = 1'b0;
     for (int l = 0; l < LANES; l++) begin
-      segment[l] = seen;
-      if (lanes.bit_last[l] && seen < SEG_W'(SLOTS)) begin
-        seen = seen + 1'b1;
-      end
+      segment[l] = {two, one && !two};
+      two = two || (one && lanes.bit_last[l]);
+      one = one || lanes.bit_last[l];
     end
-    ends_now = seen;
+    ends_now = {two, one && !two};
   end
 
   always_comb begin

@@ -5,6 +5,7 @@ interface tcr_servo_ctl_if;
 
   logic                          rise_next;  // the next clock is a rise clock
   logic       [      FREQ_W-1:0] freq_next;  // F taken for that rise, with rise_next
+  logic       [      FREQ_W-1:0] freq_early;  // freq_next of the next clock
   servo_cfg_t                    cfg;  // values taken at the rise, from the rise clock on
   logic       [        TB_W-1:0] timebase;  // 8n in clock n
   logic                          run;  // samples of this clock belong to the wedge
@@ -25,11 +26,11 @@ interface tcr_servo_ctl_if;
   logic       [CELL_PHASE_W-1:0] ref_phase;
 
   modport seq(
-      output rise_next, freq_next, cfg, timebase, run, search, grid_set, grid_delta, grid_drop,
+      output rise_next, freq_next, freq_early, cfg, timebase, run, search, grid_set, grid_delta, grid_drop,
       pred_anchor, sam_disarm, coast_sample, ref_set, ref_phase
   );
   modport path(
-      input rise_next, freq_next, cfg, timebase, run, search, grid_set, grid_delta, grid_drop,
+      input rise_next, freq_next, freq_early, cfg, timebase, run, search, grid_set, grid_delta, grid_drop,
       pred_anchor, sam_disarm, coast_sample, ref_set, ref_phase
   );
 endinterface

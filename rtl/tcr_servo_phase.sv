@@ -55,12 +55,22 @@ module tcr_servo_phase
   endfunction
 
   // LANE PHASES
+  // The lane offsets of a rise are registered from the value one clock ahead
+  // of freq_next, so the rise only selects between two registered words and
+  // synthesis cannot fold the choice into the lane adders.
   logic [      FREQ_W-1:0] freq;
   logic [CELL_PHASE_W-1:0] step;
-  logic [CELL_PHASE_W-1:0] lane_phase[TAPS];
+  logic [CELL_PHASE_W-1:0] lane_phase [TAPS];
+  logic [CELL_PHASE_W-1:0] lane_offset[TAPS];
   logic                    rise;
 
   assign step = CELL_PHASE_W'(freq) << STEP_SHIFT;
+
+  always_ff @(posedge clk) begin
+    for (int k = 0; k < TAPS; k++) begin
+      lane_offset[k] <= lane_multiple(ctl.freq_early, k);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -74,7 +84,7 @@ module tcr_servo_phase
       if (ctl.rise_next) begin
         freq <= ctl.freq_next;
         for (int k = 0; k < TAPS; k++) begin
-          lane_phase[k] <= lane_multiple(ctl.freq_next, k);
+          lane_phase[k] <= lane_offset[k];
         end
       end else begin
         for (int k = 0; k < TAPS; k++) begin

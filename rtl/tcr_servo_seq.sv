@@ -294,6 +294,7 @@ module tcr_servo_seq
   // the path's state is reloaded at the next rise.
   assign ctl.rise_next = rise_due;
   assign ctl.freq_next = live_early.freq;
+  assign ctl.freq_early = cfg.live.freq;
   assign ctl.cfg = wedge_cfg;
   assign ctl.run = gate;
   assign ctl.search = search_rules;

@@ -435,6 +435,8 @@ module tcr_servo_path_tb;
 
     ctl.rise_next = 1'b0;
     ctl.freq_next = '0;
+    // one zone in this bench, so F is the same in every clock
+    ctl.freq_early = 24'(freq);
     ctl.cfg = '0;
     ctl.cfg.pad = 8'(PAD);
     ctl.cfg.burst = 8'(BURST_CELLS);
