@@ -280,9 +280,23 @@ module tcr_servo_regs
     end
   end
 
-  assign cfg.live.freq = zone_freq_clamped[zone_sel];
-  assign cfg.live.period = zone_period_value[zone_sel];
-  assign cfg.live.zone = zone_sel;
+  // The zone entry is looked up with zone_sel of the clock before. A change
+  // of zone_sel is a restart request, so in the clocks before any rise both
+  // values are the same, and the register keeps the port off the lane
+  // offsets' adders.
+  logic [ZONE_W-1:0] zone_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      zone_q <= '0;
+    end else begin
+      zone_q <= zone_sel;
+    end
+  end
+
+  assign cfg.live.freq = zone_freq_clamped[zone_q];
+  assign cfg.live.period = zone_period_value[zone_q];
+  assign cfg.live.zone = zone_q;
   assign cfg.live.pad = format_word[PAD_LSB+:PAD_W];
   assign cfg.live.burst = format_word[BURST_LSB+:BURST_W];
   assign cfg.live.gap = format_word[GAP_LSB+:GAP_W];

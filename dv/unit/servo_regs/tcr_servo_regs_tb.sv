@@ -167,6 +167,8 @@ module tcr_servo_regs_tb;
     read_expect(SA_ZONE0 + 10'(8 * 3 + 4), 32'h0F7D_0000);
     read_expect(SA_ZONE0 + 10'(8 * 2), SR_ZONE_FREQ);
     zone_sel = 4'd3;
+    // the entry follows zone_sel of the clock before
+    @(posedge clk);
     #1;
     expect_eq("live freq clamped", cfg_bus.live.freq, FREQ_MAX);
     expect_eq("live period", cfg_bus.live.period, 28'hF7D_0000);
