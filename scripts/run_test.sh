@@ -6,7 +6,7 @@ usage() {
   echo "usage: scripts/run_test.sh [-v] [-r] [-b BENCH] TEST [SEED [+PLUSARG=VALUE ...]]" >&2
   echo "  -v  run in Verilator instead of the simulator" >&2
   echo "  -r  start the design from a random state" >&2
-  echo "  -b  bench: channel (the default), retry or sys" >&2
+  echo "  -b  bench: channel (the default), retry, sys or servo" >&2
   exit 2
 }
 
@@ -62,6 +62,15 @@ case $bench in
     tb_sources="dv/tb dv/tb.f dv/sys.f"
     verilator_dir=verilator-sys
     out=$out/sys
+    ;;
+  servo)
+    rtl_f=${RTL_F:-rtl/tcr_servo_sim.f}
+    tb_f=dv/servo.f
+    top=tb_servo
+    start_module=tcr_servo_top
+    tb_sources="dv/servo dv/servo.f"
+    verilator_dir=verilator-servo
+    out=$out/servo
     ;;
   *) usage ;;
 esac
@@ -127,12 +136,15 @@ else
 fi
 
 # RUN
-# The twin reports its own inconsistencies on standard error, which fail
-# the test as well.
+# The twin reports its own inconsistencies on standard error, and the servo
+# channel a wedge scheduled too late, which fail the test as well.
 start=$(date +%s)
 status=0
 "${run[@]}" >"$log" 2>&1 || status=$?
-if grep -q "^tcr_twin: " "$log"; then status=1; fi
+if grep -q -e "^tcr_twin: " -e "^tcr_sv_chan: " "$log"; then status=1; fi
+# Verilator goes on after an assertion's $error below its error limit and
+# exits 0, so its error lines fail the test here.
+if [ $use_verilator = 1 ] && grep -q "%Error" "$log"; then status=1; fi
 if ! grep -q "^TEST $test SEED $seed PASSED" "$log"; then status=1; fi
 if [ $status = 0 ]; then
   echo "PASS $label ($(($(date +%s) - start)) s)"

@@ -3,8 +3,9 @@
 # parallel. A line marked known is a listed failure: it is run and reported,
 # and does not fail the list, but a pass is reported so that the mark can be
 # removed. A line marked random-start starts the design from a random state.
-# With -b retry or -b sys the lines run on the retry decoder's bench or on the
-# system bench, each from its own list.
+# With -b retry, -b sys or -b servo the lines run on the retry decoder's
+# bench, the system bench or the servo demodulator's bench, each from its own
+# list.
 set -uo pipefail
 cd "$(dirname "$0")/.."
 bench=channel
@@ -15,6 +16,7 @@ fi
 default_list=dv/tests.list
 [ "$bench" = retry ] && default_list=dv/retry_tests.list
 [ "$bench" = sys ] && default_list=dv/sys_tests.list
+[ "$bench" = servo ] && default_list=dv/servo_tests.list
 list=${1:-$default_list}
 export bench
 jobs=${JOBS:-$(nproc)}

@@ -1,0 +1,1 @@
+-f rtl/tcr_servo.f
