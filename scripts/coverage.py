@@ -270,10 +270,12 @@ def main():
         took = time.time() - begin
         text = open(stem + ".log", errors="replace").read()
         if bench in lists:
+            # Verilator exits 0 after an assertion's $error below its error limit.
             passed = status == 0 and re.search(rf"^TEST {re.escape(test)} SEED {seed} PASSED", text, re.M) and \
-                not re.search(r"^tcr_twin: ", text, re.M)
+                not re.search(r"^(tcr_twin|tcr_sv_chan): ", text, re.M) and "%Error" not in text
         else:
-            passed = status == 0 and re.search(r": \d+ passed, 0 failed", text) is not None
+            passed = status == 0 and re.search(r": \d+ passed, 0 failed", text) is not None and \
+                "%Error" not in text
         if passed and not os.path.exists(stem + ".dat"):
             return False, took, f"FAIL {bench} {test} seed {seed}: no coverage data"
         verdict = "PASS" if passed else "FAIL"
