@@ -9,11 +9,12 @@ include tools/tools.mk
 RTL_F := rtl/tcr.f
 SIM_F := rtl/tcr_sim.f
 RETRY_SIM_F := rtl/tcr_retry_sim.f
+SERVO_F := rtl/tcr_servo.f
 MODEL_C := $(filter-out %_selftest.c %_check.c,$(wildcard dv/model/*.c))
 
 FORMAL_JOBS ?= 3
 
-.PHONY: all lint test elab synth synth-retry pnr pnr-channel pnr-retry lec lec-retry gate-level gate-level-retry mutants coverage formal formal-run model-test unit-test top-test ber ber-rtl sync-target retry-gain retry-gain-model rs-vectors zone-cases interp-table clean
+.PHONY: all lint test elab synth synth-retry synth-servo pnr pnr-channel pnr-retry pnr-servo lec lec-retry lec-servo gate-level gate-level-retry gate-level-servo servo-target servo-pes mutants coverage formal formal-run model-test unit-test top-test ber ber-rtl sync-target retry-gain retry-gain-model rs-vectors zone-cases interp-table clean
 
 all: lint test elab
 
@@ -23,15 +24,18 @@ lint:
 	slang --top tcr_top -f $(SIM_F)
 	verilator --lint-only -Wall --top-module tcr_retry_top rtl/tcr_lint.vlt -f $(RETRY_SIM_F)
 	slang --top tcr_retry_top -f $(RETRY_SIM_F)
+	verilator --lint-only -Wall --top-module tcr_servo_top rtl/tcr_lint.vlt -f $(SERVO_F)
+	slang --top tcr_servo_top -f $(SERVO_F)
 
 # ELABORATION
 elab:
-	mkdir -p $(BUILD)/elab $(BUILD)/elab-retry
+	mkdir -p $(BUILD)/elab $(BUILD)/elab-retry $(BUILD)/elab-servo
 	$(ELAB_CMD)
 	$(ELAB_RETRY_CMD)
+	$(ELAB_SERVO_CMD)
 
 # SYNTHESIS
-synth: synth-retry
+synth: synth-retry synth-servo
 	mkdir -p $(BUILD)/synth
 	$(SYNTH_CMD)
 	cat $(BUILD)/synth/units.txt
@@ -41,6 +45,11 @@ synth-retry:
 	$(SYNTH_RETRY_CMD)
 	cat $(BUILD)/synth-retry/units.txt
 
+synth-servo:
+	mkdir -p $(BUILD)/synth-servo
+	$(SYNTH_SERVO_CMD)
+	cat $(BUILD)/synth-servo/units.txt
+
 # LAYOUT
 # Every run starts from a clean folder, because the flow keeps results of
 # earlier netlists that make would not redo. The two blocks have their own
@@ -49,6 +58,7 @@ synth-retry:
 # its floorplan SDC.
 PNR_DIR       := $(BUILD)/pnr
 PNR_RETRY_DIR := $(BUILD)/pnr-retry
+PNR_SERVO_DIR := $(BUILD)/pnr-servo
 NUM_CORES     ?= $(shell nproc)
 
 # $(call layout,CONFIG,NETLIST,WORK_HOME)
@@ -60,7 +70,7 @@ $(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/$(1) WORK_HOME=$(abspath $(3)) \
 $(PYTHON) scripts/pnr_report.py $(3)
 endef
 
-pnr: pnr-channel pnr-retry
+pnr: pnr-channel pnr-retry pnr-servo
 
 pnr-channel: synth
 	$(call layout,syn/config.mk,$(BUILD)/synth/tcr_top.v,$(PNR_DIR))
@@ -68,13 +78,19 @@ pnr-channel: synth
 pnr-retry: synth-retry
 	$(call layout,syn/retry/config.mk,$(BUILD)/synth-retry/tcr_retry_top.v,$(PNR_RETRY_DIR))
 
+pnr-servo: synth-servo
+	$(call layout,syn/servo/config.mk,$(BUILD)/synth-servo/tcr_servo_top.v,$(PNR_SERVO_DIR))
+
 # EQUIVALENCE
 # Needs the routed netlists of make pnr and the synthesis stages of the same RTL.
-lec: lec-retry
+lec: lec-retry lec-servo
 	$(EQ_CMD)
 
 lec-retry:
 	$(EQ_RETRY_CMD)
+
+lec-servo:
+	$(EQ_SERVO_CMD)
 
 # GATE-LEVEL SIMULATION
 # The synthesized netlists run one top-level test each from X. The unit
@@ -84,8 +100,9 @@ GATE_DIR   := $(BUILD)/gate
 GATE_CELLS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v) \
               $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_RETRY_TEST := rt1
+GATE_SERVO_TEST := track_train
 
-gate-level: gate-level-retry synth
+gate-level: gate-level-retry gate-level-servo synth
 	mkdir -p $(GATE_DIR)
 	$(SIM) $(SIM_OPTS) $(SIM_GATE_OPTS) $(GATE_CELLS) $(BUILD)/synth/tcr_top.v -f dv/gl.f \
 	  $(MODEL_C) --top tb +TEST=single_sector +SEED=1 > $(GATE_DIR)/single_sector.log 2>&1 \
@@ -102,6 +119,14 @@ gate-level-retry: synth-retry
 	! grep -q "^tcr_twin: " $(GATE_DIR)/retry_$(GATE_RETRY_TEST).log
 	grep "^TEST $(GATE_RETRY_TEST) SEED 1 PASSED" $(GATE_DIR)/retry_$(GATE_RETRY_TEST).log
 
+gate-level-servo: synth-servo
+	mkdir -p $(GATE_DIR)
+	$(SIM) $(SIM_OPTS) $(SIM_GATE_OPTS) $(GATE_CELLS) $(BUILD)/synth-servo/tcr_servo_top.v \
+	  -f dv/gl_servo.f $(MODEL_C) --top tb_servo +TEST=$(GATE_SERVO_TEST) +SEED=1 \
+	  > $(GATE_DIR)/servo_$(GATE_SERVO_TEST).log 2>&1 \
+	  || (tail -20 $(GATE_DIR)/servo_$(GATE_SERVO_TEST).log; exit 1)
+	grep "^TEST $(GATE_SERVO_TEST) SEED 1 PASSED" $(GATE_DIR)/servo_$(GATE_SERVO_TEST).log
+
 # TESTS
 test: model-test unit-test top-test
 
@@ -115,6 +140,10 @@ model-test:
 	$(BUILD)/model/rs_check dv/tests/cases/rs_vectors.txt
 	$(CC) $(CFLAGS) -Idv/model -Isw -o $(BUILD)/model/retry_selftest dv/model/tcr_retry_selftest.c $(MODEL_C) -lm
 	$(BUILD)/model/retry_selftest
+	$(CC) $(CFLAGS) -Idv/model -Isw -o $(BUILD)/model/servo_chan_selftest dv/model/tcr_servo_chan_selftest.c $(MODEL_C) -lm
+	$(BUILD)/model/servo_chan_selftest
+	$(CC) $(CFLAGS) -Idv/model -Isw -o $(BUILD)/model/servo_twin_selftest dv/model/tcr_servo_twin_selftest.c $(MODEL_C) -lm
+	$(BUILD)/model/servo_twin_selftest
 
 # Detector BER of the bit-exact chain against the floating-point receiver
 ber:
@@ -156,6 +185,19 @@ retry-gain:
 	  scripts/run_test.sh -b retry retry_gain 1 +SNR={} +SECTORS=$(RETRY_GAIN_RTL_SECTORS)
 	grep -h "^RETRY GAIN" $(BUILD)/sim/retry/retry_gain.1.SNR-*.log
 
+# Servo target: SAM at the exact bit over 2,000 wedges through the twin, at
+# the SNR of biphase BER 1e-3 computed in the same run
+servo-target:
+	mkdir -p $(BUILD)/model
+	$(CC) $(CFLAGS) -DTCR_SERVO_TARGET_MAIN -Idv/model -Isw -o $(BUILD)/model/servo_target $(MODEL_C) -lm
+	$(BUILD)/model/servo_target
+
+# PES of the design against the off-track position, beside the
+# floating-point model's
+servo-pes:
+	scripts/run_test.sh -b servo servo_pes 1
+	grep -h "^SERVO PES" $(BUILD)/sim/servo/servo_pes.1.log
+
 retry-gain-model:
 	mkdir -p $(BUILD)/model
 	$(CC) $(CFLAGS) -DTCR_RETRY_GAIN_MAIN -Idv/model -Isw -o $(BUILD)/model/retry_gain $(MODEL_C) -lm
@@ -168,6 +210,7 @@ top-test:
 	BUILD=$(BUILD) scripts/run_tests.sh dv/tests.list
 	BUILD=$(BUILD) scripts/run_tests.sh -b retry
 	BUILD=$(BUILD) scripts/run_tests.sh -b sys
+	BUILD=$(BUILD) scripts/run_tests.sh -b servo
 
 # COVERAGE
 # Line, branch and cover point figures from Verilator over every passing test

@@ -315,3 +315,196 @@ are lines of dv/retry_tests.list (``-b retry``) and dv/sys_tests.list
      - low
      - Trial 0 is fixed in hardware, the table holds only the further trials
      - ``rt2`` with a table that starts with a plain k = 0 entry
+
+Servo demodulator
+-----------------
+
+The servo demodulator's plan was reviewed once before its RTL by a reviewer
+who had only the requirements and the plan. The five findings below are fixed
+in the servo specification (doc/servo.rst). The last column names the test of
+the servo bench (``+TEST=`` name in dv/servo_tests.list) that covers each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SV1
+     - TRACK at +1,000 ppm with the table uncorrected: one destroyed SAM
+       coasts on the programmed period, the next wedges are predicted further
+       off each time and the block goes lost after MISS_LIMIT wedges; the
+       wedge after a miss and the first after SEARCH flag a false wedge-number
+       mismatch
+     - high
+     - A period estimate loaded from the zone entry on entry to TRACK and
+       replaced by the measured interval after two found wedges places every
+       prediction and coast. An expected wedge number advances on every wedge
+       and loads unchecked from the first wedge with good parity after SEARCH
+     - ``sv1`` (±1,000 ppm, one SAM destroyed in ten, MISS_LIMIT 3: no lost
+       event, coasted bursts equal to the twin's, no wedge-number flag)
+   * - SV2
+     - Lost during a seek, SEARCH takes zone 3 at its only rise and the head
+       moves to zone 9: no block qualifies again, SEARCH_LIMIT only raises
+       events, and register writes made in SEARCH are never applied
+     - high
+     - SEARCH restarts and retakes the zone entry and registers on a
+       ``zone_sel`` change, on each SEARCH_LIMIT timeout and on a
+       ``CTRL.search`` write, with the gate low for RESTART_LOW clocks
+     - ``sv2`` (zone changed in SEARCH, the wedge found with the new zone's
+       entry, a threshold written in SEARCH applied at the next timeout)
+   * - SV3
+     - A GATE_LEAD write just before the rise with an equality compare against
+       the live value never raises the gate, so TRACK hangs until the
+       timebase wraps
+     - medium
+     - The next rise is computed at the anchor or the miss from the values
+       taken at this wedge's rise, compared at or after, and a rise whose
+       time has passed rises at the earliest allowed clock with a late-gate
+       event
+     - ``sv3`` (GATE_LEAD and zone entry writes one clock before a rise and
+       between wedges, a lead longer than the period)
+   * - SV4
+     - The MISS_LIMIT-th miss is known 200 cells before burst D; entering
+       SEARCH then holds the gate high, drops the owed result and re-sets the
+       grid on the bursts
+     - medium
+     - A TRACK wedge is never cut short. Lost, a zone change and
+       ``CTRL.search`` with the gate high let the wedge finish with its
+       result flagged, and SEARCH starts from the fall
+     - ``sv4`` (each of the three with the gate high, result and both gate
+       edges checked to the clock)
+   * - SV5
+     - Firmware reads the last result across an update and takes track and
+       wedge from one wedge and the PES from the next
+     - medium
+     - A read of RESULT0 copies the whole set into a holding set, from which
+       the other words are read, and its order against an update in the same
+       clock is specified
+     - ``sv5`` (RESULT0 to RESULT8 read at every clock offset around an
+       update, each set equal to one wedge's result)
+
+The servo specification (doc/servo.rst) was reviewed in the same way before
+its RTL was integrated, by a reviewer who had only the requirements, the plan
+and the specification. The SS rows below are its findings. Each fix is part
+of the specification, and the twin and the RTL follow it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SS1
+     - In TRACK a block ending while the grid is pending sets it again, so
+       at fewer than 12 samples per cell the grid is active only after the
+       SAM has started and every wedge is missed
+     - high
+     - The grid is pending from the qualifying block's end clock in every
+       mode, and blocks ending while it is pending or active are not counted
+     - ``track_train`` (every TRACK wedge's preamble holds more qualified
+       blocks than QUAL_COUNT)
+   * - SS2
+     - Whether the SEARCH wedge belongs to the TRACK run decides the first
+       measured interval, so two implementations differ in every acquisition
+     - high
+     - The SEARCH wedge whose SAM is found is the first wedge of the TRACK
+       run
+     - ``track_train``, ``lost_reacquire`` (``srv_interval`` of the first
+       TRACK wedge)
+   * - SS3
+     - At +1,000 ppm with SAM_TOL 64 a SAM destroyed right after SEARCH
+       coasts on the programmed period, the next wedges drift out of the
+       window and the block goes lost
+     - high
+     - Field limit SAM_TOL ≥ MISS_LIMIT × ceil(10^−3 × period) + 2, default
+       SAM_TOL 128, and the coasting before a measured period stated
+     - ``sv1``, ``coast_ppm`` at ±1,000 ppm with SAM_TOL inside the limit;
+       no test destroys the first TRACK wedge's SAM
+   * - SS4
+     - At 4 samples per cell F >> 6 is 65,536, which a 16-bit f16 reads as 0,
+       so no block qualifies
+     - high
+     - f16 = min(F >> 6, 65535)
+     - Twin self-test at 4 samples per cell (built by hand, not in
+       ``make test``); no top-level test runs at 4 samples per cell
+   * - SS5
+     - MISS_LIMIT lowered below the current miss count never reaches
+       equality, so TRACK coasts for ever
+     - high
+     - Lost when a miss leaves the count at or above MISS_LIMIT
+     - Twin self-test (MISS_LIMIT lowered between misses); no top-level test
+   * - SS6
+     - ZONE_FREQ 0 stops the phase, so burst D never ends and the gate never
+       falls
+     - medium
+     - F is clamped to 2^20 to 2^22 where it is taken
+     - Twin self-test (F 0 and 0xFFFFFF), the registers' unit bench (clamped
+       entry)
+   * - SS7
+     - A restart between a SEARCH SAM's window end and its
+       ``evt_sam_found`` can drop the wedge or let it finish
+     - medium
+     - A request before D + SAM_LATENCY drops the SAM, a request in that
+       clock or later meets a TRACK wedge
+     - ``meetings``
+   * - SS8
+     - Counters, sticky bits and STATUS read in the clock of an event can
+       return either value
+     - medium
+     - Counters and sticky bits take an event at the end of its clock, and
+       STATUS and PERIOD_EST update clocks are stated as open
+     - ``counters``, ``sv5``
+   * - SS9
+     - A SEARCH timeout can fire during the low clocks of a restart
+     - medium
+     - Every restart request clears the timer, which counts from the next
+       SEARCH rise
+     - ``zone_search``, ``sv2``
+   * - SS10
+     - A bit window that starts before the grid becomes active can be read
+       as a short window or skipped, so the bit count and the SAM differ
+     - medium
+     - r(t) from the new grid offset for every sample, a window's first
+       sample defined from r alone
+     - Every test with a SEARCH (``search_data``, ``track_train``)
+   * - SS11
+     - A decoded wedge number at or above WEDGE_COUNT makes the expected
+       number modulo or wrap differ
+     - medium
+     - E wraps to 0 when E + 1 ≥ WEDGE_COUNT, decoded numbers are loaded
+       and compared as they are
+     - Twin self-test (WEDGE_COUNT 50), ``parity_wedge``
+   * - SS12
+     - BURST with its low bits set leaves open whether S_i uses the written
+       or the effective value, which moves the result clock
+     - medium
+     - The effective BURST is used everywhere
+     - Twin self-test; no top-level test writes such a BURST
+   * - SS13
+     - Two requests while the gate is high in TRACK, and a request in the
+       enable clock, have no stated outcome
+     - medium
+     - Every flag that applies is set, later requests add only their flag
+       and event, and the enable clock is IDLE
+     - ``meetings``, ``sv4``
+   * - SS14
+     - A long preamble meets every stated limit, and yet the SAM lies
+       beyond the first SAM search and is missed in every wedge
+     - medium
+     - Field limit SAM_SEARCH ≥ PRE / 2 + 16
+     - ``search_data`` (PRE 116, SAM_SEARCH 80)
+   * - SS15
+     - A coasted wedge after a late rise, or with the SAM decision after
+       burst A, has windows in the past
+     - low
+     - Burst windows take samples from the decision clock X, and W is X if
+       burst D's window ended before it
+     - Twin self-test (SAM_TOL 4095). The RTL does not give W = X in that
+       case (listed in the README)

@@ -737,6 +737,45 @@ unit testbenches under dv/unit test capture, ranking and the scheduler alone.
 dv/retry_tests.list holds the retry regression, run by
 ``scripts/run_tests.sh -b retry``.
 
+Three directed tests reach register and reset cases that the stimulus above
+leaves out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - counter_saturation
+     - A write clears a counter, so the testbench presets the counters by
+       forcing and at once releasing the counter vector of tcr_retry_regs in
+       the first cycle after a reset, and reads them back. From one below
+       the top (``CNT_FAILED`` at the top, ``CNT_TRIALS`` two below), an easy
+       sector, recovered and failed rt1 sectors and three overruns bring
+       every counter to 0xFFFFFFFF, and later updates leave it there. A clear
+       in the update cycle of ``CNT_DROPPED``, ``CNT_CAPTURED`` and
+       ``CNT_TRIALS`` at the top leaves 1, 1 and 4. Writes with any data and
+       strobes then clear every counter, and an rt1 sector counts from 0.
+   * - reset_apb_setup
+     - The setup phase of an APB access lies in the last cycle of a
+       three-cycle reset and its access phase in the first cycle after it.
+       The reset cycle must show ``pready`` low and ``prdata`` 0, and the
+       access phase must have ``pready`` high and ``pslverr`` low. Reads
+       return the reset values of ``RETRY_CFG``, ``TRIAL_COUNT`` and ``ID``
+       written or held before the reset, and a write of ``TRIAL_COUNT``
+       takes effect. A write clearing ``CTRL.enable`` whose access phase
+       meets a first symbol leaves that sector captured and the next one
+       ignored.
+   * - sys_retry_enable
+     - System bench. Four defect sectors that the channel fails are read
+       back to back. ``CTRL.enable`` is cleared at tap symbol 1,500 of the
+       first and set at symbol 1,500 of the third. The first and fourth are
+       recovered with the written data and equal the model, the second and
+       third are neither captured nor delivered, and no event pulses.
+       ``CNT_CAPTURED`` reads 2, and a second read of two sectors with the
+       enable set is recovered whole. The bench follows ``CTRL.enable``
+       from the end of each write's access cycle.
+
 Retry cover points
 ~~~~~~~~~~~~~~~~~~
 
@@ -882,3 +921,239 @@ The run took 1,399 s with ``JOBS=8`` on a shared machine under a load of 40 to
 65, of which 814 s were the builds. The simulation runs used 1,701 s of CPU
 time in all, and the longest was mix with seed 3 at 116 s. We have not timed
 the target on eight free cores.
+
+Servo demodulator
+-----------------
+
+The servo demodulator has a testbench of its own (tb_servo, in dv/servo) that
+drives tcr_servo_top at its ports. In every clock the bench drives eight
+samples from the servo channel model, ``zone_sel`` and at most one APB access.
+It steps the bit-exact twin with the same inputs, including the access phase
+that completes in the clock, and compares the outputs of that clock with the
+twin's as follows:
+
+- ``servo_gate``, ``srv_valid`` and every event are compared in every clock,
+  reset clocks included.
+- Every ``srv_*`` field is compared in each result clock, and the design's
+  fields must hold between results.
+- ``pslverr`` is compared on every access and ``prdata`` on every read.
+  ``pready`` must be high in every access phase and low in reset.
+
+The specification leaves the update clocks of ``STATUS`` and ``PERIOD_EST``
+open, so a read of either is compared only when the twin shows no gate edge,
+event, result or register write within 64 clocks of it. Nothing expected is
+taken from the design. An error names the clock, the field, the twin's value
+and the design's, and a test stops after eight.
+
+Wedges are written at fixed cell positions, so their period in samples follows
+the rate offset of the disk. A test that needs an anchor at a given sample
+reads the twin's floor(P) after the previous SAM or miss and places the SAM's
+last mid-bit half a sample before that sample. Unless a test says otherwise
+the disk and the registers are set as follows, which meets the field limits
+from 6 to 12 samples per cell:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Setting
+     - Value
+   * - Samples per cell, SNR
+     - 8, 30 dB
+   * - PRE, PAD, BURST, GAP
+     - 116, 16, 32 and 8 cells
+   * - Wedge period
+     - 1,500 cells (800 in sv5, 900 in servo_pes)
+   * - QUAL_THR, QUAL_COUNT, SAM_ERRORS, SAM_SEARCH
+     - 8,000, 4, 1, 80
+   * - SAM_TOL, MISS_LIMIT, SEARCH_LIMIT
+     - 64 samples, 3, 1,024
+   * - GATE_LEAD, WEDGE_COUNT
+     - 2,048 samples, 256
+
+Besides the twin comparison every directed test checks its outcome by hand
+from the specification's rules, so that a mistake shared by the twin and the
+design still shows. The checks that most tests share are these:
+
+- A found wedge carries the written track and wedge number, and its anchor
+  is the first sample after its SAM's last mid-bit, within one sample.
+- A measured interval lies within 2 samples of the written period.
+- Every result has a gate fall RESULT_LATENCY − 1 clocks before it.
+- Every TRACK rise lies in the clock that the gate rule gives from the twin's
+  floor(P) after the previous SAM or miss and from the gate lead that the
+  previous rise took, and ``evt_late_gate`` comes exactly with a late rise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - track_train
+     - 16 wedges at a random rate offset within ±500 ppm with random data,
+       tracks and off-track positions. The first is found in SEARCH
+       (``srv_mode`` 1, no interval) and the others in TRACK with an
+       interval. No miss, lost, late gate or timeout. The counters and
+       ``STATUS`` read back as counted.
+   * - search_data
+     - SEARCH runs over three wedge periods of data at ``QUAL_THR`` 6,000
+       before the first wedge. Every wedge is found at its SAM, the first
+       one in SEARCH, and no SAM is found in the data.
+   * - sam_window
+     - Anchors placed at floor(P) + SAM_TOL and floor(P) − SAM_TOL are
+       found there. At SAM_TOL + 1 and −SAM_TOL − 1 the wedge is missed and
+       coasts with ``srv_anchor`` floor(P). Two misses, no lost event.
+   * - coast_ppm
+     - At +1,000 ppm (odd seeds) or −1,000 ppm (even seeds), a wedge without
+       preamble and SAM, two consecutive SAMs with 4 bit errors and one more
+       missing SAM. Exactly those wedges coast, with the expected wedge
+       number, an anchor within SAM_TOL of the written SAM and a burst sum
+       above 85% of the found wedges' mean. Four misses, no lost event.
+   * - lost_reacquire
+     - Three missing wedges at ±1,000 ppm. The third is lost, with
+       ``evt_lost`` in its ``evt_miss`` clock and ``srv_lost`` on its result
+       alone. The gate is low for RESTART_LOW clocks from its fall, and the
+       next wedge is found in SEARCH without an interval or a wedge-number
+       flag.
+   * - zone_search
+     - Two ``zone_sel`` changes in SEARCH two clocks apart, with the ADC
+       clock retuned from 8 to 10 and then 6 samples per cell. Each gives
+       ``evt_zone_change`` one clock later, the gate stays low until
+       RESTART_LOW + 1 clocks after the second, and every wedge is found in
+       zone 2.
+   * - zone_track
+     - A zone change from 8 to 10 samples per cell with the gate low after
+       wedge 4 restarts at once, and wedge 5 is found in SEARCH in zone 1. A
+       change back with the gate high after the SAM of wedge 9 lets it
+       finish with ``srv_zone_change`` and zone 1, SEARCH rises RESTART_LOW
+       clocks after its fall, and wedge 10 is found in zone 0.
+   * - enable_clear
+     - ``CTRL.enable`` cleared after the SAM of wedge 3 drops the gate in the
+       next clock, with no result or event until it is set again. A zone
+       change and a ``CTRL.search`` write while IDLE give nothing. Set again,
+       the gate rises RESTART_LOW + 1 clocks later. A clear 20 clocks after
+       a fall drops the result in flight.
+   * - ctrl_search
+     - ``CTRL.search`` written in the preamble of the first wedge in SEARCH
+       and between wedges in TRACK. Each restart holds the gate low for
+       RESTART_LOW clocks, the first result after the second is in SEARCH,
+       no result is flagged and ``CTRL.search`` reads 0.
+   * - reg_writes
+     - ``FORMAT`` with PAD + 8 written after the SAM of wedge 4 and the
+       correct value written in the clock before the rise of wedge 6.
+       Wedges 5 and 6 lose more than 10% of their burst sum and wedges 4 and
+       7 do not. A ``WINDOW`` write in mid-wedge and a ``QUAL`` write just
+       after a rise change nothing.
+   * - late_gate
+     - ``GATE_LEAD`` set to the period less 1,000 samples between wedges 2
+       and 3 and back to 2,048 in the gate of wedge 7. Exactly five late
+       rises, each RESTART_LOW clocks after the fall.
+   * - parity_wedge
+     - ``WEDGE_COUNT`` 200 with a wrap in the train. A flipped parity bit
+       gives ``srv_parity_err`` alone, a wrong wedge number gives
+       ``srv_wedge_mismatch`` and the next wedge none, and both errors in one
+       wedge give the parity flag alone. ``CNT_PARITY`` reads 2.
+   * - zero_den
+     - Two wedges written without bursts at 200 dB (noise off) have
+       ``srv_zero_den`` set, B and C 0, and PES 0 where its denominator is 0.
+   * - pes_sweep
+     - Off-track positions −0.5, −0.25, 0, 0.25 and 0.5 track, two wedges
+       each at 40 dB. The mean PES_N and PES_Q lie within 0.05 of the float
+       model's.
+   * - servo_pes
+     - The same from −0.5 to +0.5 track in steps of 0.05, three wedges a
+       point, printing one ``SERVO PES`` line a point with the design's PES,
+       the float model's and their differences. The table has no target.
+   * - reset_wedge
+     - A three-clock reset 20 clocks after a SAM and a two-clock reset with a
+       result in flight. Nothing of the cut wedges is delivered, every
+       register reads its reset value, and the block reacquires once
+       enabled.
+   * - first_access
+     - APB accesses whose setup phase is the last reset clock and whose
+       access phase is clock 0: ``ID`` and ``FORMAT`` read their reset
+       values, a ``GATE_LEAD`` write takes effect, ``CTRL.enable`` raises
+       the gate in clock 5, and ``TB_LO`` reads 0 in clock 0 and 8n in clock
+       n.
+   * - counters
+     - A parity error, two missing wedges at MISS_LIMIT 2 (one lost) and a
+       zone change. The counters and ``EVENTS`` read as counted, W1C clears
+       only the bits written, a counter clear in the clock of its increment
+       reads 0 and a W1C in the clock of its event leaves the bit set.
+   * - apb_errors
+     - Reads and writes of undefined and misaligned addresses give
+       ``pslverr`` and change nothing (a misaligned ``CTRL`` write raises no
+       gate). Writes of ``ID`` and ``STATUS`` give no error.
+   * - registers
+     - Reset values, field masks of all RW registers, byte strobes, ``CTRL``
+       acting on the full write, and ``TB_LO`` at four random clocks.
+   * - meetings
+     - Requests placed against the clock s of the first ``evt_sam_found`` in
+       SEARCH, found by a reference run whose samples later runs repeat
+       after a reset. A zone change in clock s meets a TRACK wedge, which
+       finishes with ``srv_zone_change`` before SEARCH rises. A
+       ``CTRL.search`` write in clock s − 1 drops the SAM without
+       ``evt_sam_found``. A timeout placed in clock s gives no timeout event
+       and the wedge is found. A timeout and a zone change in one clock give
+       both events and one restart.
+   * - random_mix
+     - 30 wedges at a random offset within ±1,000 ppm and 20 to 30 dB, with
+       SAM errors, missing SAMs, flipped parity, wrong wedge numbers and
+       erased bursts at random. Between and inside the wedges come
+       ``GATE_LEAD`` and ``SAM_TOL`` writes, ``CTRL.search`` writes, zone
+       changes with and without a retune to 10 samples per cell, result and
+       counter reads and W1C writes. The twin decides every outcome. Found
+       wedges with good parity carry what was written, and every result has
+       its gate fall.
+   * - sv1
+     - Design review SV1. 32 wedges at ±1,000 ppm by seed, one SAM in ten
+       with 6 bit errors, MISS_LIMIT 3, a wedge-number wrap, and a
+       ``CTRL.search`` restart between wedges 19 and 20. Exactly three
+       misses and no lost event, the coasted wedges' bursts equal the
+       twin's and hold 85% of the found wedges' sum, and no wedge-number or
+       parity flag anywhere, checked on the wedge after each coast and on
+       the two after the reacquisition.
+   * - sv2
+     - Design review SV2. A zone change in SEARCH 300 clocks after the
+       enable retunes to 10 samples per cell, and the next wedge is found
+       with the new entry (``srv_zone`` 3). With ``QUAL_THR`` 0xFFFF and
+       ``SEARCH_LIMIT`` 16, timeouts come every 1,024 clocks after the rise
+       and a wedge passes unfound. A threshold written in mid-SEARCH is
+       taken at the next timeout's rise, and the wedge placed after it is
+       found.
+   * - sv3
+     - Design review SV3. ``GATE_LEAD`` written one, two and three clocks
+       before a rise and at a random point between wedges, each applied from
+       the rise that takes it (only a write three or more clocks before the
+       rise is taken). ``ZONE_FREQ`` changed to 6
+       samples per cell in the clock before the rise of wedge 13 leaves it
+       found and misses wedge 14, and the value restored at a random point
+       applies to wedge 15. A lead longer than the period allows gives three
+       late rises.
+   * - sv4
+     - Design review SV4. A lost wedge, a zone change after the SAM of wedge
+       9 and a ``CTRL.search`` write after the SAM of wedge 13. Each wedge
+       finishes with its flag, no fall comes before its own, SEARCH rises
+       RESTART_LOW clocks after the fall, and the next wedge is found in
+       SEARCH. Both edges of the other wedges follow the TRACK rule.
+   * - sv5
+     - Design review SV5. ``RESULT0`` and then ``RESULT1`` to ``RESULT8``
+       read back to back, started at each offset from −12 to +12 clocks
+       around ``srv_valid``, one offset a wedge. Every set equals one result
+       of the twin, the new one from offset 0 on and the previous one before.
+
+``scripts/run_test.sh -b servo TEST [SEED]`` runs one test, and
+dv/servo_tests.list holds the servo regression, run by ``scripts/run_tests.sh
+-b servo``. track_train also runs from a random start state. Each run takes 3
+to 8 s in the simulator and about a second in Verilator, whose build takes
+four to five minutes. The servo_pes lines can be collected with ``grep "^SERVO
+PES"`` from its log.
+
+We know of these limits:
+
+- The anchor of a placed wedge is exact only while the grid estimate lies
+  within half a sample of the written grid, which holds at 30 dB.
+- Erased bursts read with noise give small nonzero amplitudes, so zero_den
+  runs with the noise off.
+- Wedges after a late rise are compared with the twin only, because the long
+  gate can set a grid on the data before their preamble.

@@ -16,9 +16,11 @@ import sys
 
 UNITS = ["itr", "eq", "det", "sync", "moddec", "rsdec", "regs",
          "retry_capture", "retry_rank", "retry_sched", "retry_engine", "retry_suspect", "retry_out",
-         "retry_regs"]
+         "retry_regs", "servo_phase", "servo_corr", "servo_bits", "servo_cordic", "servo_seq",
+         "servo_pes", "servo_regs"]
 # Each block builds from its own top and file list.
-BUILD_TOP = {"retry": ("tcr_retry_top", "rtl/tcr_retry_sim.f")}
+BUILD_TOP = {"retry": ("tcr_retry_top", "rtl/tcr_retry_sim.f"),
+             "servo": ("tcr_servo_top", "rtl/tcr_servo_sim.f")}
 HEADER = "id\tunit\tkind\tfile\told\tnew\ttest"
 WALL_LIMIT = 900  # seconds
 WAIVED = "waived: "  # a test column starting so gives the reason of a waiver
