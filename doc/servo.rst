@@ -661,6 +661,16 @@ missed, and it is never anchored at a place other than a SAM match.
   8 × (RESULT_LATENCY + RESTART_LOW) samples, so one result is in flight at
   a time.
 
+Target
+------
+
+The SAM must be found at the exact bit, with its anchor less than one cell
+from the first sample at or after the SAM's last mid-bit, in at least 99.9%
+of 2,000 wedges read in SEARCH with random phase, a cell rate offset within
+±1,000 ppm and a random off-track position within ±0.5 track, at the SNR at
+which the model's biphase bit error rate is 10^−3. That SNR is computed in
+the same run. Misses are listed.
+
 Registers
 ---------
 

@@ -27,8 +27,8 @@
 #define QUAL_THR 8000
 #define QUAL_COUNT 4
 #define SAM_ERRORS 1
-#define SAM_SEARCH 64
-#define SAM_TOL 64
+#define SAM_SEARCH 80
+#define SAM_TOL 128
 #define MISS_LIMIT 3
 #define SEARCH_LIMIT 1024
 #define GATE_LEAD 2048
@@ -92,6 +92,10 @@ static int limits_hold(void)
     if (s * (65 + PAD) < SAM_TOL + 16 + 8 * (SAM_LATENCY + 2))
         ok = 0;
     if (63 + PAD + 4 * BURST + 3 * GAP > 2000)
+        ok = 0;
+    if (SAM_SEARCH < PRE / 2 + 16)
+        ok = 0;
+    if (SAM_TOL < MISS_LIMIT * (int)ceil(1e-3 * PERIOD) + 2)
         ok = 0;
     if (PERIOD <= s * (PRE + 32 + 62 + PAD + 4 * BURST + 3 * GAP) + GATE_LEAD + 8 * (RESULT_LATENCY + RESTART_LOW))
         ok = 0;
