@@ -427,8 +427,9 @@ signed, goes through the CORDIC, and the burst amplitude is its magnitude
 shifted right by 5, saturated to 16 bits.
 
 Burst D's window ends in clock W, the clock that holds its last sample, or
-in clock X if its last sample lies before clock X. The gate falls in clock
-W + 1 and the result comes in clock W + RESULT_LATENCY.
+in clock X + END_LEAD if that clock is later. The gate falls in clock W + 1
+and the result comes in clock W + RESULT_LATENCY. Within the field limits
+burst D's window always ends later than X + END_LEAD.
 
 PES
 ~~~
@@ -601,6 +602,10 @@ Latencies
    * - RESULT_LATENCY
      - 48
      - ``srv_valid`` after clock W, the end clock of burst D's window
+   * - END_LEAD
+     - 5
+     - Earliest end clock W of burst D's window after the clock X from which
+       the burst windows take samples
    * - RESTART_LOW
      - 4
      - Clocks the gate stays low at a restart, and the fewest between a fall

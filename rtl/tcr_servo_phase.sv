@@ -314,6 +314,8 @@ module tcr_servo_phase
   logic                    field_done;
   logic                    field_end;
   logic                    crossing;
+  logic                    evaluated;  // the field end has been looked for once
+  logic                    ended_before;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -345,6 +347,10 @@ module tcr_servo_phase
     end
   end
 
+  // Outside the field limits burst D's window can end before the first clock
+  // that is looked at, and the end is then that clock, so the gate still falls.
+  assign ended_before = !evaluated && next_ahead[0];
+
   always_comb begin
     crossing = !next_ahead[LANES-1] && ahead[0];
     for (int l = 0; l < LANES - 1; l++) begin
@@ -356,13 +362,20 @@ module tcr_servo_phase
     if (!rst_n) begin
       field_end  <= 1'b0;
       field_done <= 1'b0;
+      evaluated  <= 1'b0;
     end else begin
       field_end <= ctl.run && !rise && !ctl.ref_set && !field_done && ahead_valid && next_valid
-          && crossing;
+          && (crossing || ended_before);
       if (rise || ctl.ref_set || !ctl.run) begin
         field_done <= 1'b0;
-      end else if (field_end) begin
-        field_done <= 1'b1;
+        evaluated  <= 1'b0;
+      end else begin
+        if (field_end) begin
+          field_done <= 1'b1;
+        end
+        if (ahead_valid && next_valid) begin
+          evaluated <= 1'b1;
+        end
       end
     end
   end

@@ -6,6 +6,7 @@
 /* PORT TIMING */
 #define GRID_LATENCY 24
 #define SAM_LATENCY 8
+#define END_LEAD 5
 #define RESULT_LATENCY 48
 #define RESTART_LOW 4
 
@@ -490,10 +491,10 @@ static void place_bursts(wedge_t *w, int64_t ref, int64_t w_ref, uint64_t p_ref,
     w->last = ref + floor_div(w->high[BURSTS - 1] - 1 - w_ref, (int64_t)w->cfg.freq);
     w->end_clock = floor_div(w->last, 8);
 
-    /* Burst D ends before the decision's clock X only outside the field
-       limits, and the wedge then ends in clock X. */
-    if (w->end_clock < start_clock)
-        w->end_clock = start_clock;
+    /* Burst D ends before clock X + END_LEAD only outside the field limits,
+       and the wedge then ends in clock X + END_LEAD. */
+    if (w->end_clock < start_clock + END_LEAD)
+        w->end_clock = start_clock + END_LEAD;
 }
 
 /* Samples before clock X are never summed, so the bursts need only the

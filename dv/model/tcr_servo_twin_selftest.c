@@ -8,6 +8,7 @@
 
 /* FORMAT */
 #ifndef SPC
+#define END_LEAD 5 /* earliest W after X */
 #define SPC 8
 #endif
 #ifndef PHASE
@@ -295,7 +296,7 @@ static void second_run(const int64_t *anchor)
         result_clock[k] = end_clock_of(anchor[k]) + RESULT_LATENCY;
     result_clock[6] = coast_end_of(anchor[6], 1u << 22, SAM_TOL) + RESULT_LATENCY;
     result_clock[12] = coast_end_of(anchor[12], 1u << 20, SAM_TOL) + RESULT_LATENCY;
-    result_clock[13] = lost_clock + RESULT_LATENCY;
+    result_clock[13] = lost_clock + END_LEAD + RESULT_LATENCY;
     end = result_clock[LAST] + 10;
 
     tcr_sv_twin_reset();
