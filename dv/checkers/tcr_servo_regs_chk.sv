@@ -10,6 +10,7 @@ module tcr_servo_regs_chk
     input logic                                           clk,
     input logic                                           rst_n,
     // APB4
+    input logic          [SERVO_APB_ADDR_W-1:0]           paddr,
     input logic                                           psel,
     input logic                                           penable,
     input logic                                           pwrite,
@@ -123,6 +124,61 @@ module tcr_servo_regs_chk
   assert property (rst_n && !copy |=> $stable(held))
   else $error("holding set changed without a RESULT0 read");
 
+  // RESULT READS
+  // RESULT1 to RESULT8 are compared with a copy of the result taken at the
+  // last RESULT0 read, so a result between the reads must not show.
+  typedef logic [APB_DATA_W-1:0] word_t;
+
+  function automatic word_t result_word(servo_result_t r, int unsigned index);
+    word_t word;
+    word = '0;
+    case (index)
+      0: begin
+        word[7:0]   = {r.zero_den, r.wedge_mismatch, r.parity_err, r.restart, r.zone_change,
+                       r.lost, r.coasted, r.found};
+        word[9:8]   = r.mode;
+        word[13:10] = r.zone;
+        word[23:16] = r.rel_min;
+      end
+      1: word = {2'b00, r.wedge, r.track};
+      2: word = {r.b, r.a};
+      3: word = {r.d, r.c};
+      4: word = {{(APB_DATA_W - DIFF_W) {r.n[DIFF_W-1]}}, r.n};
+      5: word = {{(APB_DATA_W - DIFF_W) {r.q[DIFF_W-1]}}, r.q};
+      6: word = {r.pes_q, r.pes_n};
+      7: word = r.anchor;
+      8: word = r.interval;
+      default: word = '0;
+    endcase
+    return word;
+  endfunction
+
+  logic          read;
+  logic          flags_read;
+  servo_result_t copied;
+
+  assign read       = rst_n && psel && penable && !pwrite;
+  assign flags_read = read && paddr == SA_RESULT0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      copied <= '0;
+    end else if (flags_read) begin
+      copied <= result;
+    end
+  end
+
+  a_flags_read :
+  assert property (flags_read |-> prdata == result_word(result, 0) && !pslverr)
+  else $error("RESULT0 read %08h, last result gives %08h", prdata, result_word(result, 0));
+
+  for (genvar w = 1; w < RESULT_WORDS; w++) begin : g_result_word
+    a_held_read :
+    assert property (read && paddr == SA_RESULT0 + SERVO_APB_ADDR_W'(4 * w)
+        |-> prdata == result_word(copied, w) && !pslverr)
+    else $error("RESULT%0d read %08h, holding set gives %08h", w, prdata, result_word(copied, w));
+  end
+
 endmodule
 
 bind tcr_servo_regs tcr_servo_regs_chk #(
@@ -144,6 +200,7 @@ bind tcr_servo_regs tcr_servo_regs_chk #(
 ) u_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .paddr(paddr),
     .psel(psel),
     .penable(penable),
     .pwrite(pwrite),

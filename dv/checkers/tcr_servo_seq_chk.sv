@@ -12,6 +12,9 @@ module tcr_servo_seq_chk
     input logic                           rise_next,
     input logic                           clear,
     input logic                           restart,
+    input logic        [        TB_W-1:0] timebase,
+    input logic        [        TB_W-1:0] pred_sample,
+    input logic        [ GATE_LEAD_W-1:0] gate_lead,
     // grid
     input logic                           block_done,
     input logic                           block_qualified,
@@ -34,6 +37,7 @@ module tcr_servo_seq_chk
   localparam int unsigned SAM_WAIT = SAM_LATENCY - SAM_DET_LAT;
   localparam int unsigned AGE_W = 8;
   localparam int unsigned COUNT_W = MISS_LIMIT_W + 1;
+  localparam logic [TB_W-1:0] LOW_SAMPLES = TB_W'(LANES * RESTART_LOW);
 
   // Every property is a plain Boolean expression over registered history, so
   // a formal front end without sequence support takes it as it is.
@@ -57,9 +61,32 @@ module tcr_servo_seq_chk
   logic        [ COUNT_W-1:0] miss_run;
   logic        [ COUNT_W-1:0] miss_limit_eff;
   logic                       search_entry;
+  logic                       wedge_end_q;
+  logic                       fall;
+  logic                       track_wait;
+  logic        [    TB_W-1:0] rise_target;  // R of the next TRACK rise
+  logic        [    TB_W-1:0] late_diff;
+  logic        [    TB_W-1:0] track_rise;  // clock of the next TRACK rise, in samples
+  logic        [   AGE_W-1:0] low_age;  // clocks since a restart or a fall into SEARCH
+  logic        [   AGE_W-1:0] low_age_q;
 
   assign miss_limit_eff = miss_limit == '0 ? COUNT_W'(1) : COUNT_W'(miss_limit);
   assign search_entry   = mode == MODE_SEARCH && mode_q != MODE_SEARCH;
+  assign fall           = gate_q && !gate;
+  assign rise_target    = pred_sample - TB_W'(gate_lead);
+  assign late_diff      = rise_target - (timebase + LOW_SAMPLES);
+
+  // A fall into SEARCH counts as a restart in the clock before it.
+  always_comb begin
+    low_age = '0;
+    if (clear_q) begin
+      low_age = '0;
+    end else if (restart_q || (fall && mode == MODE_SEARCH)) begin
+      low_age = AGE_W'(1);
+    end else if (low_age_q != '0 && low_age_q <= AGE_W'(RESTART_LOW)) begin
+      low_age = low_age_q + AGE_W'(1);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -79,6 +106,10 @@ module tcr_servo_seq_chk
       result_age     <= '0;
       result_waiting <= 1'b0;
       miss_run       <= '0;
+      wedge_end_q    <= 1'b0;
+      track_wait     <= 1'b0;
+      track_rise     <= '0;
+      low_age_q      <= '0;
     end else begin
       gate_q         <= gate;
       mode_q         <= mode;
@@ -90,6 +121,13 @@ module tcr_servo_seq_chk
       miss_q         <= miss;
       lost_q         <= miss && lost;
       sam_found_q    <= {sam_found_q[SAM_WAIT-2:0], sam_found};
+      wedge_end_q    <= wedge_end;
+      track_wait     <= !gate && mode == MODE_TRACK && (track_wait || fall);
+      if (fall) begin
+        track_rise <= late_diff[TB_W-1] ? timebase + LOW_SAMPLES
+            : {rise_target[TB_W-1:LANE_W], LANE_W'(0)};
+      end
+      low_age_q      <= low_age;
       if (gate) begin
         low_clocks <= '0;
       end else if (low_clocks != '1) begin
@@ -136,6 +174,31 @@ module tcr_servo_seq_chk
   assert property (@(posedge clk) !rst_n || !(gate && !gate_q) || rise_next_q)
   else $error("gate rose without rise_next");
 
+  a_fall_after_field_end :
+  assert property (@(posedge clk) !rst_n || !wedge_end_q || !gate)
+  else $error("gate still high after burst D's window end");
+
+  // R is taken from P at the fall, with the GATE_LEAD of the wedge that fell.
+  a_track_rise_time :
+  assert property (@(posedge clk) !rst_n || !(gate && !gate_q && mode == MODE_TRACK)
+      || (track_wait && timebase == track_rise))
+  else $error("TRACK rise at sample %0h, due at %0h", timebase, track_rise);
+
+  a_track_rise_due :
+  assert property (@(posedge clk) !rst_n
+      || !(track_wait && mode == MODE_TRACK && timebase == track_rise) || gate)
+  else $error("TRACK rise missing at sample %0h", track_rise);
+
+  a_restart_low :
+  assert property (@(posedge clk) !rst_n || low_age == '0 || low_age > AGE_W'(RESTART_LOW)
+      || !gate)
+  else $error("gate high %0d clocks after a restart", low_age);
+
+  a_restart_rise :
+  assert property (@(posedge clk) !rst_n || low_age != AGE_W'(RESTART_LOW + 1)
+      || (gate && mode == MODE_SEARCH))
+  else $error("no SEARCH rise %0d clocks after a restart", RESTART_LOW + 1);
+
   a_clear_drops_gate :
   assert property (@(posedge clk) !rst_n || !clear_q || (!gate && mode == MODE_IDLE))
   else $error("gate or mode left after enable clear");
@@ -145,6 +208,11 @@ module tcr_servo_seq_chk
   assert property (@(posedge clk) !rst_n || !(mode_q == MODE_TRACK && gate_q && gate)
       || mode == MODE_TRACK)
   else $error("mode left TRACK while the gate was high");
+
+  a_track_not_cut :
+  assert property (@(posedge clk) !rst_n || !(gate_q && mode_q == MODE_TRACK)
+      || gate || wedge_end_q || clear_q)
+  else $error("TRACK wedge cut short");
 
   a_track_from_sam :
   assert property (@(posedge clk) !rst_n || !(mode == MODE_TRACK && mode_q != MODE_TRACK)
@@ -172,6 +240,10 @@ module tcr_servo_seq_chk
   else $error("grid_set missing %0d clocks after its block_done", GRID_WAIT);
 
   // RESULTS
+  a_result_track :
+  assert property (@(posedge clk) !rst_n || !wedge_end || mode == MODE_TRACK)
+  else $error("result for a wedge outside TRACK");
+
   a_result_alone :
   assert property (@(posedge clk) !rst_n || !wedge_end || !result_waiting)
   else $error("wedge ended with a result in flight");
@@ -235,6 +307,9 @@ bind tcr_servo_seq tcr_servo_seq_chk u_chk (
     .rise_next      (rise_next),
     .clear          (clear),
     .restart        (restart),
+    .timebase       (timebase),
+    .pred_sample    (pred_sample),
+    .gate_lead      (wedge_cfg.gate_lead),
     .block_done     (det.block_done),
     .block_qualified(det.block_qualified),
     .grid_request   (grid_request),
