@@ -1003,6 +1003,11 @@ design still shows. The checks that most tests share are these:
      - Anchors placed at floor(P) + SAM_TOL and floor(P) − SAM_TOL are
        found there. At SAM_TOL + 1 and −SAM_TOL − 1 the wedge is missed and
        coasts with ``srv_anchor`` floor(P). Two misses, no lost event.
+   * - sam_errors
+     - At ``SAM_ERRORS`` 2, SAMs with one and two bit errors are found at
+       their written anchor, in SEARCH and in TRACK, and SAMs with three are
+       missed and coast with the expected wedge number. ``SAM_ERRORS`` 3,
+       written between wedges 6 and 7, acts as 2. Two misses, no lost event.
    * - coast_ppm
      - At +1,000 ppm (odd seeds) or −1,000 ppm (even seeds), a wedge without
        preamble and SAM, two consecutive SAMs with 4 bit errors and one more
@@ -1033,6 +1038,12 @@ design still shows. The checks that most tests share are these:
        change and a ``CTRL.search`` write while IDLE give nothing. Set again,
        the gate rises RESTART_LOW + 1 clocks later. A clear 20 clocks after
        a fall drops the result in flight.
+   * - enable_search
+     - ``CTRL.search`` in SEARCH with the gate low (in the enable's restart)
+       and with it high. ``CTRL.enable`` cleared in SEARCH two clocks after
+       the second, with the gate low, and again with the gate high. Each
+       clear drops the gate in the next clock with no event, and a train is
+       found after the last enable, the first wedge in SEARCH.
    * - ctrl_search
      - ``CTRL.search`` written in the preamble of the first wedge in SEARCH
        and between wedges in TRACK. Each restart holds the gate low for
@@ -1048,6 +1059,12 @@ design still shows. The checks that most tests share are these:
      - ``GATE_LEAD`` set to the period less 1,000 samples between wedges 2
        and 3 and back to 2,048 in the gate of wedge 7. Exactly five late
        rises, each RESTART_LOW clocks after the fall.
+   * - late_coast
+     - ``ZONE_PERIOD`` written as 1,000 samples against a period of 12,000.
+       After each wedge found in SEARCH the next three TRACK rises are late
+       and come after floor(P), so those wedges coast from their rise with
+       anchors 1,000 samples apart. The third is lost, and SEARCH finds the
+       next written wedge. Nine late rises and three lost events.
    * - parity_wedge
      - ``WEDGE_COUNT`` 200 with a wrap in the train. A flipped parity bit
        gives ``srv_parity_err`` alone, a wrong wedge number gives
@@ -1056,6 +1073,15 @@ design still shows. The checks that most tests share are these:
    * - zero_den
      - Two wedges written without bursts at 200 dB (noise off) have
        ``srv_zero_den`` set, B and C 0, and PES 0 where its denominator is 0.
+   * - low_rate
+     - 16 samples per cell, with ``ZONE_FREQ`` written for 20 (below the
+       range, so it is clamped), BURST 248, GATE_LEAD 2,600, ``QUAL_COUNT`` 1
+       (acts as 2) and ``MISS_LIMIT`` 0 (acts as 1). The one missing SAM is
+       lost at its first miss, and the next wedge is found in SEARCH.
+   * - qual_long
+     - ``QUAL_COUNT`` 12 with PRE 172 and ``SAM_SEARCH`` 110. The preamble
+       holds the 8 blocks that the clamp asks for but not 12, and every
+       wedge is found.
    * - pes_sweep
      - Off-track positions −0.5, −0.25, 0, 0.25 and 0.5 track, two wedges
        each at 40 dB. The mean PES_N and PES_Q lie within 0.05 of the float
@@ -1157,3 +1183,98 @@ We know of these limits:
   runs with the noise off.
 - Wedges after a late rise are compared with the twin only, because the long
   gate can set a grid on the data before their preamble.
+
+Servo cover points
+~~~~~~~~~~~~~~~~~~
+
+The servo cover points are cover properties in tcr_servo_cover_chk, which is
+bound to tcr_servo_top in the servo bench. ``make coverage`` counts them over
+dv/servo_tests.list and fails on a missed point. Points on modes, requests,
+bit decisions and the SAM take the sequencer's and the bits unit's signals
+through the bind statement.
+
+A request counts in the mode and gate state of its own clock. Requests that
+meet a clear of ``CTRL.enable`` are left out, because the clear wins. The bit
+errors of a SAM are counted in the checker from its own copy of the decided
+bits, against the SAM_PATTERN of the wedge.
+
+Some mode changes have no point with the gate low. A SAM, a lost miss and a
+SEARCH timeout all come while the gate is high, so SEARCH to TRACK, TRACK to
+SEARCH by lost and the timeout restart are covered with the gate high only.
+The enable bit is already 0 in IDLE, so the IDLE point is a ``CTRL`` write of
+0 there.
+
+c_two_strobes cannot be hit. Window ends lie 2 cells apart, and F is clamped
+to at most one cell per 4 samples, so two window ends are at least 8 samples
+apart and never fall in one clock. The point stays in the checker to show
+this. It is listed with its reason in dv/coverage_exclusions.txt, the report
+shows it as listed, and a hit would fail the target. The bits unit's second
+decision slot is exercised by the servo_path_fast unit testbench at 3 samples
+per cell instead.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 44 26
+
+   * - Point
+     - Condition
+     - Hit by
+   * - c_mode_idle, c_mode_search, c_mode_track
+     - The mode is IDLE after being active, SEARCH, or TRACK
+     - enable_clear, enable_search, registers (IDLE), every wedge test
+   * - c_search_to_track
+     - The mode goes from SEARCH to TRACK (a SAM, gate high)
+     - every wedge test
+   * - c_track_lost
+     - ``evt_lost``, so SEARCH follows the fall (gate high)
+     - lost_reacquire, low_rate, late_coast, counters, sv4
+   * - c_track_zone_gate_high, c_track_zone_gate_low
+     - A ``zone_sel`` change in TRACK with the gate high (the wedge
+       finishes) or low (restart at once)
+     - zone_track, sv4, meetings, counters, random_mix
+   * - c_track_search_gate_high, c_track_search_gate_low
+     - A ``CTRL.search`` write in TRACK with the gate high or low
+     - ctrl_search, sv1, sv2, sv4, random_mix
+   * - c_search_zone_gate_high, c_search_zone_gate_low
+     - A ``zone_sel`` change in SEARCH with the gate high or low
+     - zone_search, sv2, meetings, random_mix
+   * - c_search_search_gate_high, c_search_search_gate_low
+     - A ``CTRL.search`` write in SEARCH with the gate high or low
+     - ctrl_search, meetings, enable_search
+   * - c_search_timeout
+     - A SEARCH timeout request (gate high)
+     - sv2, meetings
+   * - c_clear_idle
+     - A ``CTRL`` write of enable 0 in IDLE
+     - enable_clear
+   * - c_clear_search_gate_high, c_clear_search_gate_low
+     - ``CTRL.enable`` cleared in SEARCH with the gate high or low
+     - enable_search, registers
+   * - c_clear_track_gate_high, c_clear_track_gate_low
+     - ``CTRL.enable`` cleared in TRACK with the gate high or low
+     - enable_clear
+   * - c_restart_enable, c_restart_zone, c_restart_search, c_restart_timeout
+     - A SEARCH restart by ``CTRL.enable`` set, a zone change,
+       ``CTRL.search`` or a timeout
+     - every test that enables, zone_search, zone_track, ctrl_search, sv2,
+       meetings
+   * - c_coast, c_lost
+     - A result with ``srv_coasted`` and not ``srv_lost``, a result with
+       ``srv_lost``
+     - coast_ppm, sam_window, sam_errors, sv1 (coast), lost_reacquire,
+       low_rate, late_coast, sv4 (lost)
+   * - c_late_gate
+     - ``evt_late_gate``
+     - late_gate, sv3, late_coast
+   * - c_sam_errors_0, c_sam_errors_1, c_sam_errors_2
+     - A SAM taken whose 16 bits differ from SAM_PATTERN in 0, 1 or 2 places
+     - every wedge test (0), sam_errors (1 and 2)
+   * - c_two_strobes
+     - Two bit-window ends in one clock while the gate is high
+     - not reachable, listed
+   * - c_zero_den
+     - A result with ``srv_zero_den``
+     - zero_den
+   * - c_result0_read_at_valid
+     - A ``RESULT0`` read in the ``srv_valid`` clock
+     - sv5

@@ -204,19 +204,21 @@ previous field completes, and rotation 0 for X = Y = 0.
 Coverage
 --------
 
-``make coverage`` measures line and branch coverage of the RTL of both
-blocks with Verilator and counts the test plan's cover points (see the test
+``make coverage`` measures line and branch coverage of the RTL of each
+block with Verilator and counts the test plan's cover points (see the test
 plan). It builds the channel's testbench, the retry decoder's testbench, the
-system bench and the unit testbenches with ``--coverage-line`` and
-``--coverage-user``, runs every line of dv/tests.list, dv/retry_tests.list
-and dv/sys_tests.list that is not marked ``known`` and each unit testbench
+system bench, the servo bench and the unit testbenches with
+``--coverage-line`` and ``--coverage-user``, runs every line of
+dv/tests.list, dv/retry_tests.list, dv/sys_tests.list and
+dv/servo_tests.list that is not marked ``known`` and each unit testbench
 with seeds 1 to 3, and merges the runs with ``verilator_coverage``. ``JOBS``
 sets the parallel builds and runs (all cores by default).
 
 The target fails if a build or a run fails, a run leaves no data file, the
 merge fails, a summary line of ``verilator_coverage`` cannot be read, an
 exclusion matches nothing, a block's lines or branches are under 90%, or a
-cover point is missed. Each block is reported per unit and in total.
+cover point is missed that is not listed as unreachable. Each block is
+reported per unit and in total.
 
 - The instances of a module, and the same module in a unit testbench, are
   merged before counting, so a line is covered when any of them reaches it.
@@ -228,17 +230,23 @@ cover point is missed. Each block is reported per unit and in total.
   ``$(BUILD)/coverage/report/annotated``.
 
 From an empty build folder the target took 1,399 s with eight jobs on a
-shared machine under a load of 40 to 65, of which 814 s were the builds. The
-run time in CI is in the README.
+shared machine under a load of 40 to 65, of which 814 s were the builds. With
+the servo demodulator added it took 666 s from an empty build folder with
+eight jobs under a load of up to 40, of which 386 s were the builds, and the
+48 servo runs used 57 s of CPU time in all. The run time in CI is in the
+README.
 
 Exclusions are listed with their reasons in dv/coverage_exclusions.txt. A
 line names a file pattern, or a file and a function, whose lines the script
 finds in the source so that edits elsewhere do not move them. We exclude the
 behavioral SRAM models in rtl/sim and the functions that only build
 localparam tables at elaboration (Chien, CRC and erasure locator tables,
-syndrome roots, the mark's NRZ levels). No logic that runs in a cycle is
-excluded. The interpolator table (rtl/tcr_interp_pkg.sv) holds constants
-only and has no coverage point.
+syndrome roots, the mark's NRZ levels, the servo register masks). No logic
+that runs in a cycle is excluded. The interpolator table
+(rtl/tcr_interp_pkg.sv) holds constants only and has no coverage point. A
+cover point that no run can reach is listed in the same file, as
+``cover:BLOCK.POINT`` with its reason. The report shows it as listed, and a
+hit on it fails the target.
 
 The figures below are from ``make coverage`` on the release 1.1 RTL, with
 170 runs (100 channel lines, 35 retry lines, 17 system lines and 18 unit
@@ -334,6 +342,62 @@ statement is a ``return``. For example, the ``return`` of the lower clamp in
 were written with one ``return`` at their end, which Verilator counts, and
 we keep the remaining points in the figures as missed rather than exclude
 them.
+
+The servo demodulator is a block of its own in the report. Its figures count
+rtl/tcr_servo_*.sv over the servo bench with dv/servo_tests.list and over
+the servo unit testbenches (servo_cordic, servo_path, servo_path_fast,
+servo_regs and servo_seq). Only the register field masks of tcr_servo_regs
+are excluded, a function that sets localparams. The servo bench is compiled
+at -O0, because its tests become one coroutine of some 85,000 lines that
+takes the compiler minutes at -Os. Its runs still take only a few seconds
+each.
+
+The figures below are from ``make coverage`` with the 48 servo lines and
+15 servo unit testbench runs, every one passing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - tcr_servo_phase
+     - 45 of 45 (100%)
+     - 44 of 44 (100%)
+   * - tcr_servo_corr
+     - 29 of 30 (96.7%)
+     - 44 of 44 (100%)
+   * - tcr_servo_bits
+     - 41 of 41 (100%)
+     - 55 of 56 (98.2%)
+   * - tcr_servo_cordic
+     - 6 of 6 (100%)
+     - 14 of 14 (100%)
+   * - tcr_servo_seq
+     - 52 of 52 (100%)
+     - 109 of 110 (99.1%)
+   * - tcr_servo_pes
+     - 14 of 14 (100%)
+     - 26 of 26 (100%)
+   * - tcr_servo_regs
+     - 37 of 37 (100%)
+     - 64 of 64 (100%)
+   * - Servo demodulator total
+     - 224 of 225 (99.6%)
+     - 356 of 358 (99.4%)
+
+All 31 servo cover points that can be reached are hit. c_two_strobes
+is listed as unreachable, because F is clamped to at most one cell per 4
+samples and two window ends never fall in one clock (see the test plan). The
+points still missed are:
+
+- the upper saturation of a burst or block vector in tcr_servo_corr, which
+  6-bit samples cannot reach within the longest burst window;
+- the reliability cap of 255 in tcr_servo_bits, which no window of the
+  channel model reaches, even at 16 samples per cell;
+- the hold of the consecutive miss count at 15 in tcr_servo_seq. The miss
+  that reaches MISS_LIMIT (15 at most) is lost, and SEARCH clears the count
+  before another miss can come.
 
 Detector BER on the design
 --------------------------

@@ -8,4 +8,5 @@ dv/checkers/tcr_servo_cordic_chk.sv
 dv/checkers/tcr_servo_seq_chk.sv
 dv/checkers/tcr_servo_pes_chk.sv
 dv/checkers/tcr_servo_regs_chk.sv
+dv/checkers/tcr_servo_cover_chk.sv
 dv/servo/tb_servo.sv

@@ -11,8 +11,8 @@ import sys
 import time
 
 UNITS = ["itr", "eq", "det", "sync", "moddec", "rsdec", "regs"]
-BLOCKS = ["channel", "retry"]
-COVER_CHECKERS = {"channel": "u_cover_chk", "retry": "u_retry_cover_chk"}
+BLOCKS = ["channel", "retry", "servo"]
+COVER_CHECKERS = {"channel": "u_cover_chk", "retry": "u_retry_cover_chk", "servo": "u_servo_cover_chk"}
 TARGET = 90.0
 # Small C++ files keep every core of the build busy; the RS decoder testbench
 # otherwise spends minutes in one file.
@@ -66,8 +66,10 @@ def module_key(key):
 
 # An entry is a file glob, or FILE:FUNCTION for the lines of one function,
 # found in the source so that edits elsewhere in the file do not move it.
+# An entry cover:BLOCK.POINT lists a cover point that no run can reach.
 def read_exclusions(path):
     exclusions = []
+    listed = {}
     with open(path) as table:
         for number, line in enumerate(table, 1):
             if line.startswith("#") or not line.strip():
@@ -75,6 +77,12 @@ def read_exclusions(path):
             parts = line.split(None, 1)
             if len(parts) < 2 or len(parts[1].strip()) < 10:
                 fail(f"{path}:{number}: exclusion without a reason")
+            if parts[0].startswith("cover:"):
+                block, _, name = parts[0][len("cover:"):].partition(".")
+                if block not in BLOCKS or not name:
+                    fail(f"{path}:{number}: cover entry is not cover:BLOCK.POINT")
+                listed[(block, name)] = parts[1].strip()
+                continue
             pattern, _, function = parts[0].partition(":")
             lines = None
             if function:
@@ -82,7 +90,7 @@ def read_exclusions(path):
                 if lines is None:
                     fail(f"{path}:{number}: function {function} not found in {pattern}")
             exclusions.append((parts[0], pattern, lines))
-    return exclusions
+    return exclusions, listed
 
 
 def function_lines(source, function):
@@ -106,12 +114,14 @@ def excluded(entry, fields):
 
 def block_of(path):
     name = os.path.basename(path)
+    if name.startswith("tcr_servo_"):
+        return "servo"
     return "retry" if name.startswith("tcr_retry_") or name == "tcr_tap.sv" else "channel"
 
 
 def unit_of(path):
     name = os.path.basename(path)
-    if block_of(path) == "retry":
+    if block_of(path) in ("retry", "servo"):
         return name[len("tcr_"):-len(".sv")]
     for unit in UNITS:
         if name == f"tcr_{unit}.sv" or name.startswith(f"tcr_{unit}_"):
@@ -142,6 +152,12 @@ def cover_name(scope, block):
     if checker in parts[:-1]:
         return ".".join(parts[parts.index(checker) + 1:])
     return None
+
+
+# A line that starts from a random state may repeat the test and seed of
+# another line, so it is named apart.
+def run_name(bench, test, seed, random_start):
+    return f"{bench}.{test}.{seed}" + (".random" if random_start else "")
 
 
 def read_list(path, bench):
@@ -181,7 +197,7 @@ def main():
     for folder in ("runs", "report"):
         shutil.rmtree(os.path.join(root, folder), ignore_errors=True)
         os.makedirs(os.path.join(root, folder))
-    exclusions = read_exclusions(args.exclusions)
+    exclusions, listed = read_exclusions(args.exclusions)
     started = time.time()
 
     # MODEL ARCHIVE
@@ -202,16 +218,22 @@ def main():
         fail("model archive not written")
 
     # BUILDS
-    # The channel, retry and system benches run their own test lists. The
-    # system bench holds both blocks and both cover checkers.
+    # The channel, retry, system and servo benches run their own test lists.
+    # The system bench holds the channel and the retry decoder with both of
+    # their cover checkers. The servo tests become one coroutine of some
+    # 85,000 lines of C++, which takes the compiler minutes at -Os, so the
+    # servo bench is compiled at -O0. Its runs take a few seconds each.
     model = [archive, "-LDFLAGS", "-lm"]
     builds = {
         "channel": (["--top-module", "tb", "-f", "rtl/tcr_sim.f", "-f", "dv/tb.f"] + model, "tb"),
         "retry": (["--top-module", "tb_retry", "-f", "rtl/tcr_retry_sim.f", "-f", "dv/retry.f"] + model,
                   "tb_retry"),
         "sys": (["--top-module", "tb", "-f", "rtl/tcr_sim.f", "-f", "dv/sys.f"] + model, "tb"),
+        "servo": (["--top-module", "tb_servo", "-f", "rtl/tcr_servo_sim.f", "-f", "dv/servo.f",
+                   "-MAKEFLAGS", "OPT_FAST=-O0"] + model, "tb_servo"),
     }
-    lists = {"channel": "dv/tests.list", "retry": "dv/retry_tests.list", "sys": "dv/sys_tests.list"}
+    lists = {"channel": "dv/tests.list", "retry": "dv/retry_tests.list", "sys": "dv/sys_tests.list",
+             "servo": "dv/servo_tests.list"}
     unit_lists = sorted(glob.glob("dv/unit/*/*.f"))
     if not unit_lists:
         fail("no unit testbench under dv/unit")
@@ -243,7 +265,7 @@ def main():
     for name in builds:
         if name.startswith("unit_"):
             runs += [(name, name[len("unit_"):], seed, False) for seed in args.unit_seeds.split()]
-    stems = [f"{bench}.{test}.{seed}" for bench, test, seed, _ in runs]
+    stems = [run_name(*item) for item in runs]
     if len(set(stems)) != len(stems):
         fail("a test and seed is listed twice")
     durations = {}
@@ -253,12 +275,12 @@ def main():
             words = line.split()
             if len(words) == 2:
                 durations[words[0]] = float(words[1])
-    runs.sort(key=lambda item: -durations.get(f"{item[0]}.{item[1]}.{item[2]}", 1e9))
+    runs.sort(key=lambda item: -durations.get(run_name(*item), 1e9))
 
     def run(item):
         bench, test, seed, random_start = item
         binary = os.path.join(root, "obj", bench, "V" + builds[bench][1])
-        stem = os.path.join(root, "runs", f"{bench}.{test}.{seed}")
+        stem = os.path.join(root, "runs", run_name(*item))
         command = [binary, f"+verilator+coverage+file+{stem}.dat", f"+verilator+seed+{seed}",
                    "+verilator+error+limit+20"]
         if bench in lists:
@@ -274,8 +296,9 @@ def main():
             passed = status == 0 and re.search(rf"^TEST {re.escape(test)} SEED {seed} PASSED", text, re.M) and \
                 not re.search(r"^(tcr_twin|tcr_sv_chan): ", text, re.M) and "%Error" not in text
         else:
-            passed = status == 0 and re.search(r": \d+ passed, 0 failed", text) is not None and \
-                "%Error" not in text
+            # A unit testbench ends with "N passed, 0 failed" or "0 errors".
+            passed = status == 0 and re.search(r": \d+ passed, 0 failed|: 0 errors$", text, re.M) is not None \
+                and "%Error" not in text
         if passed and not os.path.exists(stem + ".dat"):
             return False, took, f"FAIL {bench} {test} seed {seed}: no coverage data"
         verdict = "PASS" if passed else "FAIL"
@@ -288,7 +311,7 @@ def main():
     for item, (passed, took, message) in zip(runs, results):
         print(message)
         failures += not passed
-        durations[f"{item[0]}.{item[1]}.{item[2]}"] = took
+        durations[run_name(*item)] = took
     with open(timing, "w") as out:
         for stem, took in sorted(durations.items()):
             out.write(f"{stem} {took:.0f}\n")
@@ -368,6 +391,11 @@ def main():
                 name = cover_name(fields.get("h", ""), block)
                 if name:
                     hit_by.setdefault((block, name), []).append(test)
+    # A listed point is shown with its reason and fails the target once a run
+    # hits it, so that the list cannot go stale.
+    for block, name in listed:
+        if name not in cover[block]:
+            fail(f"listed cover point {block}.{name} is not in the data")
     for block in BLOCKS:
         if not cover[block]:
             fail(f"no cover point of {COVER_CHECKERS[block]} in the data")
@@ -375,12 +403,18 @@ def main():
         for name in sorted(cover[block]):
             tests = hit_by.get((block, name), [])
             shown = " ".join(tests[:4]) + (f" and {len(tests) - 4} more" if len(tests) > 4 else "")
-            print(f"{name:40} {cover[block][name]:9}  {shown if cover[block][name] else 'MISSED'}")
-        missed = [name for name, count in cover[block].items() if count == 0]
-        print(f"{len(cover[block]) - len(missed)} of {len(cover[block])} {block} cover points hit, "
-              f"{len(missed)} missed")
+            if not cover[block][name]:
+                shown = "LISTED, " + listed[(block, name)] if (block, name) in listed else "MISSED"
+            print(f"{name:40} {cover[block][name]:9}  {shown}")
+        missed = [name for name, count in cover[block].items() if count == 0 and (block, name) not in listed]
+        unreached = [name for name, count in cover[block].items() if count == 0 and (block, name) in listed]
+        stale = [name for name, count in cover[block].items() if count and (block, name) in listed]
+        print(f"{len(cover[block]) - len(missed) - len(unreached)} of {len(cover[block])} {block} cover points "
+              f"hit, {len(missed)} missed, {len(unreached)} listed as unreachable")
         if missed:
             short.append(f"{block} cover points missed: {' '.join(sorted(missed))}")
+        if stale:
+            short.append(f"{block} cover points listed as unreachable but hit: {' '.join(sorted(stale))}")
     print(f"\ncoverage run took {time.time() - started:.0f} s with {args.jobs} jobs")
     if short:
         fail("targets not met:\n  " + "\n  ".join(short))

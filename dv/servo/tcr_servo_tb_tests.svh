@@ -1342,6 +1342,194 @@ task automatic test_late_gate();
   check_gate_edges("late", none);
 endtask
 
+// SAM_ERRORS 2 takes SAMs with up to two bit errors and misses one with
+// three, and SAM_ERRORS 3 acts as 2.
+task automatic test_sam_errors();
+  int wedges = 14;
+  int errors[int] = '{0: 2, 2: 1, 3: 2, 5: 3, 8: 2, 10: 3};
+  int missed[int] = '{5: 1, 10: 1};
+  int none[int];
+  longint enabled;
+  tcr_servo_result got[int];
+  sam_errors_max = 2;
+  open_session();
+  enable(enabled);
+  place_disk(700);
+  wedge_base = rng.below(wedge_count);
+  for (int i = 0; i < wedges; i++)
+    plan(i, errors.exists(i) ? WF_SAM_ERRORS : 0, errors.exists(i) ? errors[i] : 0);
+
+  // SAM_ERRORS 3 from the rise of wedge 7 on
+  wait_results(7);
+  cycles(20);
+  sam_errors_max = 3;
+  reg_write(SA_QUAL, qual_word());
+  wait_results(wedges);
+
+  results_by_index(got);
+  check_train(got, 0, wedges - 1, "sam errors", missed);
+  foreach (missed[i])
+    if (got.exists(i)) begin
+      check_coasted(got[i], i, "sam errors");
+      check(got[i].f[F_WEDGE] == 32'(w_number[i]),
+            $sformatf("sam errors: coasted wedge %0d srv_wedge %0d, expected %0d", i,
+                      got[i].f[F_WEDGE], w_number[i]));
+    end
+  if (got.exists(0)) check(got[0].f[F_MODE] == MODE_SEARCH_V, "sam errors: wedge 0 not found in SEARCH");
+  check_event_count(F_EVT_MISS, 2, "sam errors");
+  check_no_event(F_EVT_LOST, "sam errors");
+  check_gate_edges("sam errors", none);
+endtask
+
+// CTRL.search and a clear of CTRL.enable in SEARCH, each with the gate low
+// and with it high, then a train found from the last enable
+task automatic test_enable_search();
+  int wedges = 4;
+  longint enabled;
+  longint written;
+  longint cleared;
+  tcr_servo_result got[int];
+  int none[int];
+  bit [31:0] status;
+  open_session();
+
+  // CTRL.search in the low gate of the enable's restart
+  enable(enabled);
+  written = enabled + 3;
+  reg_write_at(written, SA_CTRL, 3);
+  cycles(RESTART_LOW + 4);
+  check_gate_low(enabled, written + RESTART_LOW, written + RESTART_LOW + 1, "enable search, gate low");
+
+  // CTRL.search with the gate high, and a clear two clocks later with it low
+  wait_clock(written + 100);
+  check(sb.twin[F_GATE] == 1, "enable search: gate low in SEARCH");
+  written = clock_now() + 3;
+  reg_write_at(written, SA_CTRL, 3);
+  cleared = written + 2;
+  reg_write_at(cleared, SA_CTRL, 0);
+  cycles(100);
+  check(sb.dut_hist.falls.size() > 0 && sb.dut_hist.falls[sb.dut_hist.falls.size()-1] == written + 1,
+        $sformatf("enable search: gate not low from clock %0d", written + 1));
+  check_gate_low(written, clock_now(), -1, "enable search, cleared with the gate low");
+  reg_read(SA_STATUS, status);
+  check(status[2:0] == 0, $sformatf("enable search: STATUS 0x%08h after the clear", status));
+
+  // clear with the gate high
+  enable(enabled);
+  wait_clock(enabled + 200);
+  check(sb.twin[F_GATE] == 1, "enable search: gate low before the clear");
+  cleared = clock_now() + 3;
+  reg_write_at(cleared, SA_CTRL, 0);
+  cycles(100);
+  check(sb.dut_hist.falls.size() > 0 && sb.dut_hist.falls[sb.dut_hist.falls.size()-1] == cleared + 1,
+        $sformatf("enable search: gate not low from clock %0d", cleared + 1));
+  check_gate_low(cleared, clock_now(), -1, "enable search, cleared with the gate high");
+  for (int e = F_EVT_FIRST; e < F_EVT_FIRST + 7; e++)
+    check_no_event(e, "enable search, before the train");
+
+  // train
+  enable(enabled);
+  place_disk(700);
+  wedge_base = rng.below(wedge_count);
+  for (int i = 0; i < wedges; i++) plan(i);
+  wait_results(wedges);
+  results_by_index(got);
+  check_train(got, 0, wedges - 1, "enable search", none);
+  if (got.exists(0)) check(got[0].f[F_MODE] == MODE_SEARCH_V, "enable search: wedge 0 not found in SEARCH");
+endtask
+
+// The lowest cell rate with the zone entry's F programmed below its range,
+// bursts of 248 cells, QUAL_COUNT 1 (acts as 2) and MISS_LIMIT 0 (acts as 1),
+// so the one missing SAM is lost.
+task automatic test_low_rate();
+  int wedges = 8;
+  int missed[int] = '{4: WF_NO_SAM};
+  int skip[int] = '{4: 1};
+  longint enabled;
+  tcr_servo_result got[int];
+  spc = 16.0;
+  burst_cells = 248;
+  gate_lead = 2600;
+  qual_count = 1;
+  miss_limit = 0;
+  open_session();
+  reg_write(zone_freq_addr(zone), freq_of(20.0));
+  enable(enabled);
+  place_disk(700);
+  wedge_base = rng.below(wedge_count);
+  for (int i = 0; i < wedges; i++) plan(i, missed.exists(i) ? missed[i] : 0);
+  wait_results(wedges);
+  results_by_index(got);
+  check_train(got, 0, wedges - 1, "low rate", missed);
+  if (got.exists(4) && got.exists(5)) begin
+    check_coasted(got[4], 4, "low rate");
+    check(got[4].f[F_LOST] == 1, "low rate: the first miss not lost at MISS_LIMIT 0");
+    check(got[5].f[F_MODE] == MODE_SEARCH_V && got[5].f[F_INTERVAL] == 0,
+          $sformatf("low rate: wedge 5 after the lost wedge srv_mode %0d interval %0d",
+                    got[5].f[F_MODE], got[5].f[F_INTERVAL]));
+  end
+  check_event_count(F_EVT_MISS, 1, "low rate");
+  check_event_count(F_EVT_LOST, 1, "low rate");
+  check_gate_edges("low rate", skip);
+endtask
+
+// ZONE_PERIOD written far below the disk's period puts every floor(P) of
+// the TRACK run before the earliest rise. Each rise is late, each wedge
+// coasts from its rise, the third is lost and SEARCH finds the next wedge.
+task automatic test_late_coast();
+  int wedges = 3;
+  int short_period = 1000;
+  longint enabled;
+  open_session();
+  reg_write(zone_period_addr(zone), 32'(short_period * 256));
+  enable(enabled);
+  place_disk(700);
+  wedge_base = rng.below(wedge_count);
+  for (int i = 0; i < wedges; i++) plan(i);
+  wait_results((1 + miss_limit) * wedges);
+  for (int k = 0; k < sb.dut_hist.results.size(); k++) begin
+    tcr_servo_result r = sb.dut_hist.results[k];
+    int step = k % (1 + miss_limit);
+    string what = $sformatf("late coast, result %0d", k);
+    if (step == 0) begin
+      check_found(r, k / (1 + miss_limit), what);
+      check(r.f[F_MODE] == MODE_SEARCH_V && r.f[F_INTERVAL] == 0,
+            $sformatf("%s: srv_mode %0d interval %0d", what, r.f[F_MODE], r.f[F_INTERVAL]));
+    end else begin
+      check_coasted(r, k, what);
+      check(r.f[F_LOST] == 32'(step == miss_limit),
+            $sformatf("%s: srv_lost %0d", what, r.f[F_LOST]));
+      check(r.f[F_ANCHOR] == sb.dut_hist.results[k-1].f[F_ANCHOR] + 32'(short_period),
+            $sformatf("%s: anchor %0d, %0d before", what, r.f[F_ANCHOR],
+                      sb.dut_hist.results[k-1].f[F_ANCHOR]));
+    end
+  end
+  check_event_count(F_EVT_LATE_GATE, miss_limit * wedges, "late coast");
+  check_event_count(F_EVT_LOST, wedges, "late coast");
+endtask
+
+// QUAL_COUNT 12 acts as 8. PRE 172 holds the 8 blocks that this needs but
+// not 12, so the wedges are found only through the clamp.
+task automatic test_qual_long();
+  int wedges = 4;
+  longint enabled;
+  tcr_servo_result got[int];
+  int none[int];
+  pre_cells = 172;
+  qual_count = 12;
+  sam_search = 110;
+  open_session();
+  enable(enabled);
+  place_disk(700);
+  wedge_base = rng.below(wedge_count);
+  for (int i = 0; i < wedges; i++) plan(i);
+  wait_results(wedges);
+  results_by_index(got);
+  check_train(got, 0, wedges - 1, "qual long", none);
+  check_no_event(F_EVT_MISS, "qual long");
+  check_gate_edges("qual long", none);
+endtask
+
 // Parity and wedge-number errors across a WEDGE_COUNT wrap
 task automatic test_parity_wedge();
   int wedges = 14;
@@ -1876,6 +2064,11 @@ task automatic run_test();
     "reg_writes": test_reg_writes();
     "late_gate": test_late_gate();
     "parity_wedge": test_parity_wedge();
+    "sam_errors": test_sam_errors();
+    "enable_search": test_enable_search();
+    "low_rate": test_low_rate();
+    "late_coast": test_late_coast();
+    "qual_long": test_qual_long();
     "zero_den": test_zero_den();
     "pes_sweep": test_pes_sweep();
     "servo_pes": test_servo_pes();
