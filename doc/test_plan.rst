@@ -908,14 +908,14 @@ passing.
      - 26 of 26 (100%)
    * - Retry decoder
      - 170 of 170 (100%)
-     - 313 of 314 (99.7%)
+     - 314 of 314 (100%)
    * - Read channel
      - 760 of 766 (99.2%)
      - 819 of 838 (97.7%)
 
-All 18 retry cover points and all 50 channel cover points are hit. The branch
-still missed is the saturation of a retry counter at 0xFFFFFFFF, which takes
-2^32 events and no simulation reaches. We keep it in the figures as missed.
+All 18 retry cover points and all 50 channel cover points are hit. The retry
+counters' saturation, which a counter reaches only after 2^32 events, is
+reached by presetting the counters in ``counter_saturation``.
 
 The run took 1,399 s with ``JOBS=8`` on a shared machine under a load of 40 to
 65, of which 814 s were the builds. The simulation runs used 1,701 s of CPU

@@ -316,11 +316,11 @@ the channel, and the RS submodules that the retry decoder reuses count with
      - 26 of 26 (100%)
    * - Retry decoder total
      - 170 of 170 (100%)
-     - 313 of 314 (99.7%)
+     - 314 of 314 (100%)
 
 All 50 channel cover points and all 18 retry decoder cover points are hit.
-The retry decoder misses only a counter's saturation at 0xFFFFFFFF in
-tcr_retry_regs, which takes 2^32 events. The channel's points still missed
+The retry decoder misses no line or branch, because ``counter_saturation``
+presets its counters near 0xFFFFFFFF. The channel's points still missed
 are:
 
 - branches whose statement is a ``return`` in a function of tcr_itr_loop
@@ -740,6 +740,7 @@ field arithmetic, expected status worked out by hand), the rank lists
 (against a plain sort) and capture (slot words, pad, syndromes and lists
 computed in the bench).
 
-Not tested: counter saturation, an APB access whose setup phase falls in
-reset, ``CTRL.enable`` in the system bench, and the system bench on a
+Counter saturation, an APB access whose setup phase falls in reset and
+``CTRL.enable`` in the system bench are tested (``counter_saturation``,
+``reset_apb_setup``, ``sys_retry_enable``). Not tested: the system bench on a
 netlist.
