@@ -275,6 +275,55 @@ these figures, and the bound checkers assert them in every test.
 
 Both slots use the ``fakeram_256x128`` macro of the read channel's buffer.
 
+Servo demodulator
+-----------------
+
+The servo demodulator is a third block with its own top, ``tcr_servo_top``,
+its own APB4 port and file list (``rtl/tcr_servo.f``). It shares the common
+package with the read channel and has no RAM. Its behaviour at the ports is
+the servo specification (``doc/servo.rst``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Unit
+     - Job
+   * - ``tcr_servo_phase``
+     - Cell phase of lanes -1 to 8 a clock ahead of the samples, sine
+       addresses, block ends, bit windows and anchors against the grid,
+       burst windows against the wedge reference, the field end four clocks
+       ahead, and the coasting phase
+   * - ``tcr_servo_corr``
+     - Products with the 2T tables, adder trees, block sums, the level and its
+       compare, burst window sums and the scaled vectors
+   * - ``tcr_servo_bits``
+     - Window sums, decisions and reliabilities (two slots a clock), the SAM
+       correlator with its SEARCH and TRACK rules, and the Gray field
+   * - ``tcr_servo_cordic``
+     - Vectoring CORDIC of 16 stages, one iteration each, one vector a clock
+   * - ``tcr_servo_seq``
+     - Timebase, modes, restarts, the snapshot, qualification run and grid
+       timing, the SAM window, miss and lost, period estimate and prediction,
+       gate edges, wedge numbers, result timing and the events
+   * - ``tcr_servo_pes``
+     - Amplitudes, N and Q, two restoring dividers, result assembly
+   * - ``tcr_servo_regs``
+     - APB4 registers, the zone table, last result and holding set, counters
+       and sticky events
+
+The zone entry and registers are taken two clocks before a rise, and the
+zone table is looked up with a registered ``zone_sel``. Both keep the APB port
+and the zone mux away from the lane phases, which must be ready a clock
+ahead of the samples. A ``zone_sel`` change restarts SEARCH, so within five
+clocks of any rise the registered and the live value are the same.
+
+The CORDIC was first built with two iterations a stage, as planned. Its two
+22-bit adds in series missed 2,590 ps by 120.7 ps in synthesis, so each stage
+now does one. To keep GRID_LATENCY at 24 clocks, the sequencer sends the
+block pair to the CORDIC in its ``block_done`` clock, and the CORDIC's output
+is its last stage.
+
 Verification
 ------------
 

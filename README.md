@@ -7,11 +7,14 @@ event pulses and an APB4 register port. The target is ASAP7 at 384 MHz,
 constrained at 2,590 ps (the outermost zone's ADC clock divided by eight).
 Beside the read channel (`tcr_top`) the repository holds the retry decoder
 (`tcr_retry_top`), the iterative soft decoder of the retry path, a block of
-its own that listens to the channel's soft symbol tap.
+its own that listens to the channel's soft symbol tap, and the servo
+demodulator (`tcr_servo_top`), which reads the servo wedges from the same
+ADC samples and drives the servo gate. Each block has its own top, file list
+and register port.
 
-This is release 1.1. The read channel implements version 1.1 of the
-interface specification, which adds the soft symbol tap, and the retry
-decoder implements version 1.0 of its own specification.
+This is release 1.2. The read channel implements version 1.1 of the
+interface specification, and the retry decoder and the servo demodulator
+implement version 1.0 of their own specifications.
 
 ```
  adc_data ─► tcr_itr ─► tcr_eq ─► tcr_det ─► tcr_sync ─► tcr_moddec ─► tcr_rsdec ─► m_axis_*
@@ -31,6 +34,19 @@ decoder implements version 1.0 of its own specification.
                                  40 per interleave  trials, passes, suspects,
                                                     KES, Chien, Forney (from tcr_rsdec)
             tcr_retry_regs: APB4, trial table, margin, window, counters, events
+```
+
+```
+ adc_data ─► tcr_servo_phase ─► tcr_servo_corr ─► tcr_servo_cordic ─► tcr_servo_pes ─► srv_*
+ zone_sel    timebase, cell     I/Q per lane,      magnitude, phase   bursts, N, Q,
+             phase per lane,    block and burst    (one iteration     restoring
+             windows            sums, level        a stage)           dividers
+                 │     ▲
+                 ▼     │ grid, windows
+             tcr_servo_bits ─► tcr_servo_seq ─► servo_gate, evt_*
+             decisions, SAM,    modes, gate, prediction,
+             Gray field         result timing
+             tcr_servo_regs: APB4, zone table, format, windows, last result, counters
 ```
 
 ## Features
@@ -87,11 +103,33 @@ Retry decoder:
   events (`sw/tcr_retry_regs.h`). The default table was chosen with the
   reference model (`make retry-gain-model`).
 
-The interface specification is `doc/interface.rst` and the retry decoder's
-specification `doc/retry.rst`. The architecture notes are
-`doc/architecture.rst`, the design review findings `doc/design_review.rst`,
-the verification environment `doc/verification.rst` and the test plan
-`doc/test_plan.rst`.
+Servo demodulator:
+
+- The cell phase of every sample from the zone's cell frequency, 16-cell
+  block sums of the 2T fundamental with a zone-independent level, preamble
+  qualification and the bit grid from a pipelined vectoring CORDIC.
+- Biphase decisions with reliability on the grid, a 16-bit SAM found at the
+  exact bit with up to two bit errors, the anchor defined to the sample, and
+  the Gray track number, wedge number and parity.
+- IDLE, SEARCH and TRACK modes: a period estimate measured from consecutive
+  wedges, predicted anchors, a SAM window of ±SAM_TOL samples, coasting of
+  missed wedges from the prediction, MISS_LIMIT and lost, SEARCH restarts by
+  zone change, timeout or `CTRL.search` with the gate low for four clocks,
+  and no TRACK wedge cut short.
+- The servo gate exact to the clock: the rise computed at the anchor,
+  compared at or after, with a late-gate event, and the fall in the clock
+  after burst D's window. One result per wedge 48 clocks after that window.
+- Burst amplitudes A to D, N, Q and both normalized PES values from
+  hand-written restoring dividers, with a zero-denominator flag.
+- APB4 registers with a 16-zone table, a holding set for a consistent read
+  of the last result, counters, sticky events and a timebase pair
+  (`sw/tcr_servo_regs.h`).
+
+The interface specification is `doc/interface.rst`, the retry decoder's
+specification `doc/retry.rst` and the servo demodulator's `doc/servo.rst`.
+The architecture notes are `doc/architecture.rst`, the design review findings
+`doc/design_review.rst`, the verification environment `doc/verification.rst`
+and the test plan `doc/test_plan.rst`.
 
 ## Building and testing
 
@@ -104,16 +142,17 @@ packages it needs and checks that the machine's tools are present).
 
 | Target | What it does |
 |---|---|
-| `lint` | Verilator `-Wall` and slang on both tops, each waiver in `rtl/tcr_lint.vlt` with its reason |
+| `lint` | Verilator `-Wall` and slang on the three tops, each waiver in `rtl/tcr_lint.vlt` with its reason |
 | `elab` | Synthesis reads each block whole and refuses latches, combinational loops and undriven or multiply driven nets |
-| `test` | C model self-tests (channel and retry decoder), the galois cross-check, the unit testbenches (`tcr_itr`, its loop filter, `tcr_rsdec`, the retry scheduler, rank lists and capture), and every line of `dv/tests.list`, `dv/retry_tests.list` and `dv/sys_tests.list` in the simulator |
+| `test` | C model self-tests (channel, retry decoder, servo channel and servo twin), the galois cross-check, the unit testbenches (`tcr_itr`, its loop filter, `tcr_rsdec`, the retry scheduler, rank lists and capture, the servo sample path at 8 and 3 samples per cell, sequencer, CORDIC and PES, and registers), and every line of `dv/tests.list`, `dv/retry_tests.list`, `dv/sys_tests.list` and `dv/servo_tests.list` in the simulator |
 | `mutants` | The rows of `dv/mutants.tsv`, deliberate one-line test bugs, each applied to a copy and run against its test |
-| `coverage` | The tests and unit testbenches of both blocks again in Verilator, with line, branch and cover point figures per block. Exclusions and their reasons are in `dv/coverage_exclusions.txt` |
+| `coverage` | The tests and unit testbenches of the three blocks again in Verilator, with line, branch and cover point figures per block. Exclusions and their reasons are in `dv/coverage_exclusions.txt` |
 | `formal` | SymbiYosys proofs of `formal/*.sby` and the equivalence proofs of mutants M18 and M49 |
 
 The retry decoder's testbench runs with `scripts/run_test.sh -b retry TEST
 SEED`, and the system bench, which puts the retry decoder on the channel's
-tap, with `-b sys`.
+tap, with `-b sys`. The servo demodulator's testbench, which compares every
+clock with the twin, runs with `-b servo`.
 
 The targets below run outside CI. The tools behind each step are listed in
 `tools/README.rst`.
@@ -123,12 +162,14 @@ The targets below run outside CI. The tools behind each step are listed in
 | `make ber` | BER against SNR of the bit-exact detector chain and the floating-point receiver in the C model, with the error-event table |
 | `make ber-rtl` | The same measurement on the design, at four SNR points of 10^6 data bits each, with every decision compared with the twin |
 | `make sync-target` | 2,000 preambles through the twin at the SNR of BER 1e-3 computed in the same run |
+| `make servo-target` | 2,000 servo wedges through the servo twin at the SNR of biphase BER 1e-3 computed in the same run |
+| `make servo-pes` | PES against off-track position from the design (`servo_pes`), beside the floating-point model's |
 | `make retry-gain-model` | Sector failure rate of the channel and of candidate trial tables in the retry model, 2,000 sectors per SNR point |
 | `make retry-gain` | Sector failure rate of the channel and of the retry decoder on the same sectors, and the worst decode, on the design at three SNRs |
-| `make synth` | Synthesis of both blocks at the ASAP7 slow corner, with slack and depth per unit |
-| `make pnr` | Synthesis and layout of each block whole with the stock OpenROAD flow, from `syn/config.mk` with `syn/tcr_top.sdc` and `syn/retry/config.mk` with `syn/tcr_retry_top.sdc`, at the slow (WC) and fast (BC) corners. `scripts/pnr_report.py` fails on negative slack, a router DRC violation, an unrouted net or a missing report |
+| `make synth` | Synthesis of the three blocks at the ASAP7 slow corner, with slack and depth per unit (`make synth-servo` for the servo demodulator alone) |
+| `make pnr` | Synthesis and layout of each block whole with the stock OpenROAD flow, from `syn/config.mk` with `syn/tcr_top.sdc`, `syn/retry/config.mk` with `syn/tcr_retry_top.sdc` and `syn/servo/config.mk` with `syn/tcr_servo_top.sdc`, at the slow (WC) and fast (BC) corners. `scripts/pnr_report.py` fails on negative slack, a router DRC violation, an unrouted net or a missing report |
 | `make lec` | Equivalence of the routed netlists of the last `make pnr` with the RTL, the SRAM macros compared at their pins |
-| `make gate-level` | `single_sector` and the retry decoder's `rt1` on the synthesized netlists from X, with every control output required to be known once reset ends |
+| `make gate-level` | `single_sector`, the retry decoder's `rt1` and the servo demodulator's `track_train` on the synthesized netlists from X, with every control output required to be known once reset ends |
 
 ## Measured results
 
@@ -178,16 +219,36 @@ Retry decoder:
 | Routed netlist against the RTL, SRAM macros compared at their pins | equivalent | equivalent (exit 0), 1.5 to 3.5 min | `make lec` |
 | `rt1` on the synthesized netlist from X, control outputs known once reset ends | passes, all known | passes, all known | `make gate-level` |
 
-Both blocks:
+Servo demodulator:
+
+| Figure | Target | Result | Make target |
+|---|---|---|---|
+| SAM at the exact bit, 2,000 wedges in SEARCH, random phase, ±1,000 ppm, random off-track within ±0.5 track, 8 samples per cell, at the SNR of biphase BER 1e-3 computed in the run (17.23 dB) | at least 99.9% | 100.00% (2,000); track, wedge and parity right in 1,920 | `make servo-target` |
+| Gate edges, events, result clock and every result field against the twin, every clock | equal | equal in all 48 lines | `make test` |
+| Result after burst D's window | fixed | 48 clocks (RESULT_LATENCY) in every test | `make test` |
+| Normalized PES of the design against the floating-point model, 21 off-track points from -0.5 to +0.5 track | none set | within 0.011 of the model (largest: PES_N at +0.40 track, 0.8110 against 0.8000) | `make servo-pes` |
+| Setup slack at 2,590 ps, netlist with an ideal clock, per unit | at least 0 | +59.2 ps (`u_phase`, the rise lane offsets) or more | `make synth-servo` |
+| Setup slack by the synthesis tool's layout estimate | at least 0 | +96 ps | `make synth-servo` |
+| Cells, registers and area | none set | 32,265 cells, 7,364 registers, 4,694 µm² | `make synth-servo` |
+| Setup slack after routing at 2,590 ps, WC / BC | at least 0 | +422.2 ps / +1,062.8 ps | `make pnr` (`pnr-servo`) |
+| Hold slack after routing, WC / BC | at least 0 | +44.9 ps / +19.7 ps | `make pnr` (`pnr-servo`) |
+| Setup and hold slack of the reset `rst_n` after routing, WC / BC | at least 0 | setup +599.4 / +1,099.1 ps, hold +91.8 / +46.7 ps | `make pnr` (`pnr-servo`) |
+| Router DRC violations and unrouted nets | 0 | 0 and 0 | `make pnr` (`pnr-servo`) |
+| Area, core utilization and cells without fill | none set | 4,958 µm², 53%, 34,420 cells | `make pnr` (`pnr-servo`) |
+| Layout run time, 8 threads on a shared machine | none set | 1.4 min of layout steps after synthesis | `make pnr` (`pnr-servo`) |
+| Routed netlist against the RTL | equivalent | equivalent (exit 0), 31 s | `make lec` (`lec-servo`) |
+| `track_train` on the synthesized netlist from X, control outputs known once reset ends | passes, all known | passes, all known | `make gate-level` (`gate-level-servo`) |
+
+All blocks:
 
 | Figure | Target | Result | Make target |
 |---|---|---|---|
 | One-line RTL mutants, deliberate test bugs | 30 a block, at most two waived in all | channel: 28 killed, M18 proved equivalent, M19 waived; retry decoder: 29 killed, M49 proved equivalent | `make mutants`, `make formal` |
-| Line coverage of the RTL, exclusions applied | at least 90% a block | channel 99.2% (760 of 766), retry decoder 100% (170 of 170) | `make coverage` |
-| Branch coverage of the RTL, exclusions applied | at least 90% a block | channel 97.7% (819 of 838), retry decoder 99.7% (313 of 314) | `make coverage` |
-| Cover points of the test plan | every point hit | channel 50 of 50, retry decoder 18 of 18 | `make coverage` |
+| Line coverage of the RTL, exclusions applied | at least 90% a block | channel 99.2% (760 of 766), retry decoder 100% (170 of 170), servo demodulator 99.6% (224 of 225) | `make coverage` |
+| Branch coverage of the RTL, exclusions applied | at least 90% a block | channel 97.7% (819 of 838), retry decoder 100% (314 of 314), servo demodulator 99.4% (356 of 358) | `make coverage` |
+| Cover points of the test plan | every point hit | channel 50 of 50, retry decoder 18 of 18, servo demodulator 31 of 32 and one listed as unreachable (known issues) | `make coverage` |
 | Run time of `.ci/run` from a clean clone, 8 cores, both blocks | at most 30 min | 22 min 38 s (coverage 546 s) | `.ci/run` |
-| Formal proofs | every proof passes | 12 of 12 and the two mutant equivalences: channel 7 (six unbounded, one bounded at depth 24), retry decoder 5 (four unbounded, the rank lists bounded at depth 10) | `make formal` |
+| Formal proofs | every proof passes | 16 of 16 and the two mutant equivalences: channel 7 (six unbounded, one bounded at depth 24), retry decoder 5 (four unbounded, the rank lists bounded at depth 10), servo demodulator 4 (all unbounded: gate edges and restart low clocks, one result at RESULT_LATENCY, mode rules and lost, the last result's holding set) | `make formal` |
 
 ## Known issues
 
@@ -296,8 +357,37 @@ Both blocks:
   a trial, a suspect order, a write job, a CRC pass and the whole decode are
   asserted in simulation only. The slot and progress proofs cut the engine,
   the suspect unit, the CRC pass and the data path to free units.
-- Not tested in the retry decoder: counter saturation, an APB access whose
-  setup phase falls in reset, `CTRL.enable` in the system bench, and the
-  system bench on a netlist.
-- Not built: the servo demodulator and the two-reader combiner, which the
-  requirements name as the next blocks.
+- Not tested in the retry decoder: the system bench on a netlist.
+- Within the servo demodulator's clamped cell frequency two bit windows never
+  end in one clock, so the cover point of two strobes in one clock is listed
+  as unreachable in `make coverage`. The bit unit's second decision slot,
+  which the plan asks for, is run only by the sample path's unit bench at 3
+  samples per cell (`servo_path_fast`).
+- The servo CORDIC does one iteration a stage (17 clocks), not the plan's
+  two, because two 22-bit adds in one stage missed 2,590 ps by 120.7 ps in
+  `make synth-servo`. The block pair is sent in its `block_done` clock so
+  that GRID_LATENCY stays 24.
+- Servo mutant M81 is waived as equivalent (a reset value that only a signal
+  low after every reset reads), not proved, so the project holds two waivers
+  (M19 and M81).
+- Before the servo period estimate has been measured, a coasted wedge is
+  placed from the programmed period, so at ±1,000 ppm its burst windows can
+  fall partly into the gaps. No test destroys the first TRACK wedge's SAM.
+- Not tested at the servo top level: 4 samples per cell (the level's f16
+  saturation), MISS_LIMIT lowered between two misses, and BURST written with
+  its low bits set. The twin's self-test covers each, and the design is
+  compared with the twin only where a top-level test runs.
+- The servo proofs take the predicted anchor from the sequencer's own
+  register, so its arithmetic is checked by simulation only, and they assume
+  burst D's end at least five clocks after the wedge reference and one
+  result in flight, which the field limits give.
+- Three servo coverage points are unreachable with legal inputs and are kept
+  as missed: the burst and block vector saturation in `tcr_servo_corr`, the
+  bit reliability cap of 255, and the miss count holding at 15.
+- `make servo-target` reads each wedge in SEARCH at 8 samples per cell, so
+  the target is not measured in TRACK or at other cell rates.
+- The servo demodulator's netlist margins are small (+59.2 ps in `u_phase`)
+  against the run-to-run movement of up to about 250 ps seen in the read
+  channel's units.
+- Not built: the two-reader combiner, the last companion block the
+  requirements name.
