@@ -80,7 +80,7 @@ static double uniform(uint64_t key, int index)
     return (double)(mix64(key + (uint64_t)index) >> 11) / 9007199254740992.0;
 }
 
-/* The spec's field limits at the programmed samples per cell. */
+/* Field limits at the programmed samples per cell */
 static int limits_hold(void)
 {
     double s = SPC;
