@@ -744,3 +744,39 @@ Counter saturation, an APB access whose setup phase falls in reset and
 ``CTRL.enable`` in the system bench are tested (``counter_saturation``,
 ``reset_apb_setup``, ``sys_retry_enable``). Not tested: the system bench on a
 netlist.
+
+Servo demodulator
+-----------------
+
+The servo model (``dv/model/tcr_servo_chan.c``) writes the servo field of the
+servo specification cell by cell, with random data between wedges, and reads
+it back through a Lorentzian response of PW50 1.25 cells sampled at the
+zone's samples per cell, with a cell rate offset, a random start phase, burst
+amplitudes max(0, 1 − |y − c|) for the head position y and the burst centres
+c (+0.5, −0.5, +0.75 and −0.25 track), white noise under the read channel's
+SNR definition and the 6-bit ADC. A retune keeps the cell position
+continuous, as the synthesizer does at a zone change. The floating-point
+side gives each burst's amplitude from the noiseless readback over whole
+fundamental periods, the normalized PES from them, and the biphase bit error
+rate with ideal timing, from which ``make servo-target`` finds the SNR of
+BER 1e-3.
+
+The servo twin (``dv/model/tcr_servo_twin.c``) was written from the servo
+specification alone. It takes the port activity clock by clock (samples,
+``zone_sel`` and the APB access that completes) and gives every output of
+that clock. Its self-test checks it against fields it writes itself, with the
+anchors, Gray fields, results and gate edges worked out from the written
+positions.
+
+The servo bench (``-b servo``) drives the same inputs into the design and the
+twin and compares the gate, the result pulse and every result field, every
+event and every register read in every clock, reset clocks included. STATUS
+and PERIOD_EST reads are compared only away from a change, because their
+update clock is left open. Each directed test also checks its own outcome by
+hand (anchors at ±SAM_TOL, the gate's fall 47 clocks before its result, the
+TRACK rise from the prediction and GATE_LEAD, flags and counts), so a twin
+that shares a mistake with the design can still be caught. The tests and
+their purpose are in the test plan. Unit testbenches check the sample path
+against a reference in the bench (at 8 and at 3 samples per cell), the
+sequencer with hand-driven detections, the CORDIC and the dividers against
+integer arithmetic in the bench, and the registers.
