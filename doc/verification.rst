@@ -564,6 +564,36 @@ cycles, each reached from reset), which ``make formal`` does not repeat.
        one included.
      - Unbounded (k-induction, depth 3, yices)
      - 3 s
+   * - ``tcr_servo_gate``
+     - ``tcr_servo_seq``
+     - The gate is low in the clock after burst D's end, a TRACK rise comes
+       exactly at its computed clock (or RESTART_LOW after the fall with the
+       late event), and a restart holds the gate low for RESTART_LOW clocks
+       and rises in SEARCH in the next.
+     - Unbounded (k-induction, depth 8)
+     - 26 s
+   * - ``tcr_servo_result``
+     - ``tcr_servo_seq``
+     - A wedge ends only in TRACK, the deliver and the result event come
+       exactly at W + 47 and W + 48 and never otherwise, a TRACK wedge's gate
+       falls only at its end or an enable clear, and nothing follows an
+       enable clear.
+     - Unbounded (abc pdr)
+     - 9 s
+   * - ``tcr_servo_mode``
+     - ``tcr_servo_seq``
+     - No TRACK wedge is cut short, lost comes with a miss exactly when the
+       misses in a row reach MISS_LIMIT (0 as 1), and a lost wedge's fall
+       leads to SEARCH.
+     - Unbounded (k-induction, depth 8)
+     - 2 s
+   * - ``tcr_servo_hold``
+     - ``tcr_servo_regs``
+     - A RESULT0 read returns word 0 of the current result, and RESULT1 to
+       RESULT8 return the set copied at the last RESULT0 read whatever
+       results land between the reads.
+     - Unbounded (abc pdr)
+     - 12 s
    * - ``mutant-M18``
      - ``tcr_rsdec_chien``
      - Mutant M18 is equivalent to the original module.
@@ -597,6 +627,13 @@ as follows, and the checkers assert each of these rules in every simulation
   start, before the clear.
 - Registers: the APB master keeps the APB4 rules, and snapshot requests come
   at least 128 cycles apart.
+- Servo sequencer: reset first, enable set and clear as the edges of an
+  enable bit, CORDIC results exactly CORDIC_LAT after each block request,
+  and burst D's end at most once per wedge, with the gate high, at least five
+  clocks after the wedge reference and with no earlier result in flight (the
+  field limits). The rise target is taken from the sequencer's own
+  prediction register, so the prediction arithmetic is checked by simulation
+  only.
 
 Decode schedule
 ~~~~~~~~~~~~~~~
