@@ -18,7 +18,7 @@ constants of ``tcr_servo_pkg`` or register fields, and constants take the
 values given here. Every arithmetic step below is exact, so a bit-exact model
 can be written from this document alone.
 
-This is version 1.0 of the servo demodulator specification.
+This is version 1.1 of the servo demodulator specification.
 
 Clock and reset
 ---------------
@@ -248,7 +248,8 @@ Cell phase
 The zone entry gives the cell frequency F in cells per sample as an unsigned
 fraction with 24 fraction bits (ZONE_FREQ). The range is 2^20 to 2^22, 4 to
 16 samples per cell. A value below 2^20 is taken as 2^20 and a value above
-2^22 as 2^22, so a misprogrammed zone cannot stop the phase. The local phase of sample t is
+2^22 as 2^22, so a misprogrammed zone cannot stop the phase. F is the
+clamped value wherever it is used below. The local phase of sample t is
 
   p(t) = ((t − t0) × F) mod 2^36
 
@@ -712,7 +713,7 @@ ignored without error.
      - 0
      - [1:0] mode (0 IDLE, 1 SEARCH, 2 TRACK), [2] gate, [7:4] consecutive
        misses (holds at 15), [8] expected wedge number held, [25:16]
-       expected wedge number
+       expected wedge number (not specified while [8] is clear)
    * - 0x00C
      - PERIOD_EST
      - RO

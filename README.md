@@ -12,9 +12,9 @@ demodulator (`tcr_servo_top`), which reads the servo wedges from the same
 ADC samples and drives the servo gate. Each block has its own top, file list
 and register port.
 
-This is release 1.2. The read channel implements version 1.1 of the
-interface specification, and the retry decoder and the servo demodulator
-implement version 1.0 of their own specifications.
+This is release 1.2. The read channel implements version 1.2 of the
+interface specification, the retry decoder version 1.0 of its own
+specification and the servo demodulator version 1.1 of its own.
 
 ```
  adc_data ─► tcr_itr ─► tcr_eq ─► tcr_det ─► tcr_sync ─► tcr_moddec ─► tcr_rsdec ─► m_axis_*
@@ -328,7 +328,9 @@ All blocks:
   guarantee.
 - The gate-level run uses cell models without their timing. The fake SRAM
   macros have one Liberty view, which both corners use, so their arcs at BC
-  are no fast-corner figures. Hold at BC has 18.1 ps of margin.
+  are no fast-corner figures. Hold at BC has +20.2 ps of margin in the read
+  channel, +18.5 ps in the retry decoder and +19.7 ps in the servo
+  demodulator.
 - The equivalence check pairs registers freely, not one to one, and checks
   the routed netlist of the last `make pnr`.
 - The retry decoder does not reuse the slot of a fragment for the first
