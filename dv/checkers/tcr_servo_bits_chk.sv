@@ -5,6 +5,8 @@ module tcr_servo_bits_chk
     input logic clk,
     input logic rst_n,
     input logic run,
+    input logic bit_run,
+    input logic bit_rise,
     input logic search,
     input logic sam_disarm,
     input logic sam_found,
@@ -15,20 +17,42 @@ module tcr_servo_bits_chk
   default clocking cb @(posedge clk);
   endclocking
 
-  // Wedge flags clear in the clock after run falls, so reports of the wedge's
-  // last samples still count for it.
-  logic found_seen;
-  logic gray_seen;
-  logic disarm_seen;
+  // WEDGE FLAGS
+  // The SAM and Gray flags clear with the unit's pipeline clear, three clocks
+  // after bit_run falls or bit_rise, because a Gray field whose last bit came
+  // before that clear still completes. The clear is rebuilt from the unit's
+  // inputs so that a unit that loses it still trips a_gray_after_found.
+  logic [2:0] clear_pipe;
+  logic       unit_clear;
+  logic       found_seen;
+  logic       gray_seen;
+  logic       disarm_seen;
+
+  assign unit_clear = clear_pipe[2];
 
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_pipe <= '1;
+    end else begin
+      clear_pipe <= {clear_pipe[1:0], bit_rise || !bit_run};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || unit_clear) begin
+      found_seen <= 1'b0;
+      gray_seen  <= 1'b0;
+    end else begin
+      found_seen <= found_seen || sam_found;
+      gray_seen  <= gray_seen || gray_done;
+    end
+  end
+
+  // SAM window flag
+  always_ff @(posedge clk) begin
     if (!rst_n || !run) begin
-      found_seen  <= 1'b0;
-      gray_seen   <= 1'b0;
       disarm_seen <= 1'b0;
     end else begin
-      found_seen  <= found_seen || sam_found;
-      gray_seen   <= gray_seen || gray_done;
       disarm_seen <= disarm_seen || sam_disarm;
     end
   end
@@ -63,6 +87,8 @@ bind tcr_servo_bits tcr_servo_bits_chk u_chk (
     .clk(clk),
     .rst_n(rst_n),
     .run(ctl.run),
+    .bit_run(lanes.bit_run),
+    .bit_rise(lanes.bit_rise),
     .search(ctl.search),
     .sam_disarm(ctl.sam_disarm),
     .sam_found(det.sam_found),

@@ -1438,6 +1438,91 @@ task automatic test_enable_search();
   if (got.exists(0)) check(got[0].f[F_MODE] == MODE_SEARCH_V, "enable search: wedge 0 not found in SEARCH");
 endtask
 
+// CTRL.ENABLE AT THE GRAY FIELD'S END
+// At exactly 8 samples per cell every window ends 3 samples after its anchor
+// and the bits are 16 samples apart, so bit k of the Gray field (k = 1 to 31)
+// ends in the clock that holds sample A + 3 + 16k.
+function automatic longint gray_bit_clock(longint anchor, int bit_number);
+  return (anchor + 3 + 16 * bit_number) / 8;
+endfunction
+
+// One SEARCH wedge from a fresh reset, with CTRL.enable cleared by a write
+// whose access phase is the given clock (none below 0). The first run starts
+// on the disk that the test opened, and later ones repeat its samples.
+task automatic enable_gray_run(bit again, longint clear_at, longint wait_until,
+                               output longint enabled);
+  if (again) restart_disk();
+  configure();
+  rng = new(seed * 5 + 11);
+  place_disk(1200);
+  wedge_base = 9;
+  plan(0);
+  plan(1);
+  enable(enabled);
+  if (clear_at >= 0) begin
+    wait_clock(clear_at - 3);
+    reg_write_at(clear_at, SA_CTRL, 0);
+  end
+  wait_clock(wait_until);
+endtask
+
+task automatic test_enable_gray();
+  longint enabled;
+  longint sam;
+  longint window_end;
+  longint anchor;
+  longint last_bit;
+  longint result_clock;
+  longint first;
+  longint last;
+  tcr_servo_result r;
+  max_cycles = 30_000;
+  start_disk();
+  wait_out_of_reset();
+
+  // reference run
+  enable_gray_run(1'b0, -1, 0, enabled);
+  wait_results(1);
+  r   = sb.twin_hist.results[0];
+  sam = sb.twin_hist.last_event(F_EVT_SAM_FOUND);
+  check(sb.twin_hist.count(F_EVT_SAM_FOUND) == 1 && r.f[F_MODE] == MODE_SEARCH_V,
+        $sformatf("enable gray: %0d SAMs, mode %0d, expected one SAM in SEARCH",
+                  sb.twin_hist.count(F_EVT_SAM_FOUND), r.f[F_MODE]));
+  check_found(r, 0, "enable gray, reference");
+  anchor = longint'(r.f[F_ANCHOR]);
+  result_clock = r.clock;
+  window_end = sam - SAM_LATENCY;
+  check(gray_bit_clock(anchor, 0) == window_end,
+        $sformatf("enable gray: SAM window ends in clock %0d, anchor %0d gives %0d", window_end,
+                  anchor, gray_bit_clock(anchor, 0)));
+  last_bit = gray_bit_clock(anchor, 31);
+  $display("enable gray: SAM window end %0d, Gray bit 31 in clock %0d, result %0d", window_end,
+           last_bit, result_clock);
+
+  // clears from the 27th bit to 8 clocks after the last
+  first = gray_bit_clock(anchor, 27);
+  last  = last_bit + 8;
+  for (longint c = first; c <= last; c++) begin
+    string what = $sformatf("enable gray, cleared in clock %0d (%0d after bit 31)", c,
+                            c - last_bit);
+    enable_gray_run(1'b1, c, (result_clock > c + 100 ? result_clock : c + 100) + 40, enabled);
+    check(sb.dut_hist.events_between(F_EVT_SAM_FOUND, sam, sam) == 1 &&
+          sb.dut_hist.count(F_EVT_SAM_FOUND) == 1,
+          $sformatf("%s: evt_sam_found not in clock %0d alone", what, sam));
+    check(sb.dut_hist.rises.size() == 1 && sb.dut_hist.rises[0] == enabled + RESTART_LOW + 1,
+          $sformatf("%s: %0d gate rises, expected one in clock %0d", what,
+                    sb.dut_hist.rises.size(), enabled + RESTART_LOW + 1));
+    check(sb.dut_hist.falls.size() == 1 && sb.dut_hist.falls[0] == c + 1,
+          $sformatf("%s: %0d gate falls, the first in clock %0d, expected one in clock %0d", what,
+                    sb.dut_hist.falls.size(), sb.dut_hist.falls.size() > 0 ?
+                    sb.dut_hist.falls[0] : -1, c + 1));
+    check(sb.dut_hist.result_after(c) == null, $sformatf("%s: result after the clear", what));
+    for (int e = F_EVT_FIRST; e < F_EVT_FIRST + 7; e++)
+      check(sb.dut_hist.events_between(e, c + 1, clock_now()) == 0,
+            $sformatf("%s: %s after the clear", what, FIELD_NAME[e]));
+  end
+endtask
+
 // The lowest cell rate with the zone entry's F programmed below its range,
 // bursts of 248 cells, QUAL_COUNT 1 (acts as 2) and MISS_LIMIT 0 (acts as 1),
 // so the one missing SAM is lost.
@@ -2066,6 +2151,7 @@ task automatic run_test();
     "parity_wedge": test_parity_wedge();
     "sam_errors": test_sam_errors();
     "enable_search": test_enable_search();
+    "enable_gray": test_enable_gray();
     "low_rate": test_low_rate();
     "late_coast": test_late_coast();
     "qual_long": test_qual_long();
