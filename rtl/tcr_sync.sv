@@ -447,13 +447,15 @@ module tcr_sync
       end
 
       // read end
-      // A field cut short by the read end is aborted so that its buffer slot is freed.
+      // A field cut short by the read end is aborted so that its buffer slot is freed. A mark
+      // in lane 7 of this word leaves its field start pending, which must not reach the next read.
       if (p2_read_end) begin
         if (state == SYNC_DATA) begin
           field_abort = 1'b1;
         end
-        state        = SYNC_IDLE;
-        zone_error_d = 1'b0;
+        state           = SYNC_IDLE;
+        zone_error_d    = 1'b0;
+        first_pending_d = 1'b0;
       end
     end
 

@@ -18,6 +18,7 @@ module tcr_sync_chk
     input logic                                            field_full_q,
     input logic                                            field_ends_q,
     input logic                                            field_near_end_q,
+    input logic                                            first_pending_q,
     input logic                                            zone_error,
     input logic                                            zone_error_q,
     input logic        [ERROR_WAIT_W-1:0]                  error_wait_q,
@@ -185,6 +186,11 @@ module tcr_sync_chk
       && field_near_end_q == (field_remaining_q <= SYNC_LIMIT_W'(ERROR_WINDOW_BITS)))
   else $error("field flags do not match the field counter");
 
+  // The field start of a mark in lane 7 waits for the next word, and a read end cancels it.
+  a_first_pending_in_data :
+  assert property (@(posedge clk) disable iff (!rst_n) first_pending_q |-> state_q == SYNC_DATA)
+  else $error("field start pending outside DATA");
+
   a_read_start_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
       word_valid && word_read_start |-> state_q == SYNC_IDLE)
@@ -265,6 +271,7 @@ bind tcr_sync tcr_sync_chk #(
     .field_full_q     (field_full_q),
     .field_ends_q     (field_ends_q),
     .field_near_end_q (field_near_end_q),
+    .first_pending_q  (first_pending_q),
     .zone_error       (zone_error),
     .zone_error_q     (zone_error_q),
     .error_wait_q     (error_wait_q),

@@ -801,6 +801,13 @@ void twin_stream_finish(twin_read_t *read)
     read->ended = 1;
     if (read->timing_valid && read->det_word < read->next_word)
         detect_and_frame(read);
+
+    /* A mark on lane 7 of the last word leaves a field with no bit emitted.
+       Every bit of it has a gate flag of 0, so the sector aborts. */
+    if (read->sync.state == SYNC_DATA) {
+        read->sync.state = SYNC_WAIT_GATE_LOW;
+        twin_on_abort(read);
+    }
 }
 
 void twin_stream_sector_start(twin_read_t *read, int64_t last_bit)
