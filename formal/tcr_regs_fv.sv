@@ -42,9 +42,12 @@ module tcr_regs_fv
 
   // APB4 MASTER
   // A setup cycle is followed by access cycles until pready, with the
-  // address, direction, data and strobes held throughout.
+  // address, direction, data and strobes held throughout. An access under
+  // way in a reset cycle may go on after it, as a master that is not reset
+  // with the block keeps it until pready, or be dropped.
   logic                    setup_q;
   logic                    wait_q;
+  logic                    reset_held_q;
   logic [  APB_ADDR_W-1:0] paddr_q;
   logic                    pwrite_q;
   logic [  APB_DATA_W-1:0] pwdata_q;
@@ -65,15 +68,18 @@ module tcr_regs_fv
       setup_q <= psel & ~penable;
       wait_q  <= psel & penable & ~pready;
     end
+    reset_held_q <= !rst_n && psel;
   end
 
   always_comb begin
     if (penable) begin
-      assume (psel && (setup_q || wait_q));
+      assume (psel && (setup_q || wait_q || reset_held_q));
     end
     if (setup_q || wait_q) begin
-      assume (psel && penable && paddr == paddr_q && pwrite == pwrite_q && pwdata == pwdata_q
-              && pstrb == pstrb_q);
+      assume (psel && penable);
+    end
+    if (setup_q || wait_q || (reset_held_q && penable)) begin
+      assume (paddr == paddr_q && pwrite == pwrite_q && pwdata == pwdata_q && pstrb == pstrb_q);
     end
   end
 

@@ -184,7 +184,9 @@ module tcr_regs_apb
   // DECODE
   // The address is decoded in every cycle and registered. APB holds paddr from the setup phase
   // to the end of the access, so each access phase uses its own address's decode with no wait
-  // state, and the decode stays off the paths to the counters and registers.
+  // state, and the decode stays off the paths to the counters and registers. An access held
+  // through a reset finds the decode cleared in the first cycle after it, which is harmless
+  // because pready waits for the post-reset clear.
   assign access = psel & penable;
   assign window_addr = paddr;
   assign window_hit = window_addr.window == WINDOW_ZONE && window_addr.byte_offset == '0;

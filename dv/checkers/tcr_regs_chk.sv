@@ -57,10 +57,13 @@ module tcr_regs_chk
     end
   end
 
-  // The register file decodes paddr in the setup phase, so an access phase without one would
-  // use the previous address.
+  // An access phase uses the address decoded in the cycle before, so it must follow a setup
+  // phase. An access held through a reset is legal as well, because the decode is right again
+  // before the post-reset clear lets pready rise.
   a_access_after_setup :
-  assert property (disable iff (!rst_n) psel && penable && !waiting |-> $past(psel && !penable))
+  assert property (disable iff (!rst_n) psel && penable && !waiting |-> $past(
+      psel && (!penable || !rst_n)
+  ))
   else $error("APB access phase without a setup phase");
 
   a_access_bound :
