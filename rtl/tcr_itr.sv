@@ -102,8 +102,11 @@ module tcr_itr
   logic                                            word_planned;
   logic                                            sector_mark;
 
+  logic                                            results_open;
   logic                                            found_open;
   logic                                            found_take;
+  logic                                            track_take;
+  logic                                            field_dropped;
   logic                                            last_pending_q;
   logic        [      BIT_IDX_W-1:0]               last_bit_q;
   logic                                            sector_pending_q;
@@ -263,7 +266,7 @@ module tcr_itr
       end_line_q <= {end_line_q[ACQ_START_LAG-2:0], jump_end};
       if (found_take) begin
         boundary_pending_q <= 1'b1;
-      end else if (boundary_pass) begin
+      end else if (boundary_pass || field_dropped) begin
         boundary_pending_q <= 1'b0;
       end
       if (boundary_pass) begin
@@ -274,7 +277,7 @@ module tcr_itr
         if (acq_stop) begin
           acq_started_q <= 1'b0;
         end
-        if (ted.track_set) begin
+        if (track_take) begin
           track_known_q <= 1'b1;
           track_word_q  <= ted.track_word;
         end
@@ -318,7 +321,7 @@ module tcr_itr
       .rst_n       (rst_n),
       .load        (nco_load),
       .omega       (snap.data[F_OMEGA+:OMEGA_W]),
-      .freeze      (cfg.freeze_timing || !loop_on_q || !busy || last_cycle || state_q == ITR_SNAP),
+      .freeze      (cfg.freeze_timing || !loop_on_q || state_q != ITR_RUN || last_cycle),
       .kp_track    (kp_track_q),
       .ki_track    (ki_track_q),
       .acq_valid   (acq_valid),
@@ -443,11 +446,20 @@ module tcr_itr
   assign out.read_end     = out_read_end;
 
   // SYNC RESULT
-  // A mark found before this read planned DET_READY_READ words belongs to the
-  // previous read, whose last words may still be in the later units.
-  assign found_open       = busy & (word_index >= WORD_IDX_W'(DET_READY_READ)) & ~last_pending_q;
+  // A mark or a qualification reported before this read planned
+  // DET_READY_READ words belongs to the previous read, whose last words may
+  // still be in the later units.
+  assign results_open     = busy & (word_index >= WORD_IDX_W'(DET_READY_READ));
+  assign found_open       = results_open & ~last_pending_q;
   assign found_take       = syncpos.found & found_open;
-  assign sector_mark      = sector_pending_q & (word_index == sector_word_q);
+  assign track_take       = ted.track_set & results_open;
+
+  // A field bit with its gate flag at 0 aborts the sector, and no sector
+  // starts after it. The flag shows in the last bit's check at the latest,
+  // which can be the cycle that plans the next sector's first word, so it
+  // also masks that word's mark.
+  assign field_dropped    = last_pending_q & counted_q & ~counted_gate_q;
+  assign sector_mark      = sector_pending_q & ~field_dropped & (word_index == sector_word_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
@@ -456,7 +468,7 @@ module tcr_itr
     end else if (found_take) begin
       sector_pending_q <= 1'b1;
       sector_word_q <= WORD_IDX_W'((syncpos.first_bit + BIT_IDX_W'(FIELD_BITS + LANES - 1)) >> LANE_W);
-    end else if (word_planned && sector_mark) begin
+    end else if (field_dropped || (word_planned && sector_mark)) begin
       sector_pending_q <= 1'b0;
     end
   end
@@ -499,9 +511,18 @@ module tcr_itr
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ref_line_q <= '0;
-      b2b_line_q <= '0;
     end else begin
       ref_line_q <= {ref_line_q[REF_STAGES-2:0], hit & counted_gate_q};
+    end
+  end
+
+  // The last bit of an aborted sector is still counted in the flush, and the
+  // gate may be high again when its request would fall due, so a read start
+  // clears the line.
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      b2b_line_q <= '0;
+    end else begin
       b2b_line_q <= {b2b_line_q[B2B_STAGES-2:0], hit};
     end
   end

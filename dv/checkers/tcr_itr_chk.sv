@@ -27,6 +27,7 @@ module tcr_itr_chk
     input logic [OMEGA_W-1:0] nco_kick,
     // loop
     input logic freeze,
+    input logic loop_freeze,
     input logic signed [LOOP_OFFSET_W-1:0] integ,  // integrator offset
     input logic acq_valid,
     input logic use_error,
@@ -49,6 +50,7 @@ module tcr_itr_chk
     input logic [TED_TAG_W-1:0] track_due,
     input logic track_set,
     input logic [WORD_IDX_W-1:0] track_word,
+    input logic track_known,
     input logic [BIT_IDX_W-1:0] group_first,
     input logic boundary_pending,
     // sync result and last bit
@@ -80,6 +82,7 @@ module tcr_itr_chk
   localparam int unsigned TRACK_PTR_W = $clog2(TRACK_QUEUE_DEPTH);
   localparam logic [TED_TAG_W-1:0] TAG_HALF = TED_TAG_W'(1) << (TED_TAG_W - 1);
   localparam int unsigned SUM_W = LOOP_OFFSET_W + 2;
+  localparam int unsigned AGE_W = $clog2(B2B_REQ_DELAY + 1);
 
   typedef struct packed {
     logic                 group;
@@ -102,6 +105,8 @@ module tcr_itr_chk
   logic  [BIT_IDX_W-1:0] words_out_q;
   logic                  out_open_q;
   logic                  gate_dropped_q;
+  logic                  last_gate_q;
+  logic  [    AGE_W-1:0] start_age_q;
 
   // MODEL
   assign omega_wide = (OMEGA_W + 3)'(omega);
@@ -154,6 +159,26 @@ module tcr_itr_chk
   end
 
   assign last_group = last_pending & nco_advance & (bits_in_q <= last_bit) & (last_bit < bits_after);
+
+  // gate flag of the latest field's last data bit
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      last_gate_q <= 1'b0;
+    end else if (last_group) begin
+      last_gate_q <= gate_now;
+    end
+  end
+
+  // cycles since the latest read start, held at B2B_REQ_DELAY
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      start_age_q <= AGE_W'(B2B_REQ_DELAY);
+    end else if (start) begin
+      start_age_q <= '0;
+    end else if (start_age_q != AGE_W'(B2B_REQ_DELAY)) begin
+      start_age_q <= start_age_q + 1'b1;
+    end
+  end
 
   // READ CONTROL
   a_read_ends_after_flush :
@@ -214,9 +239,10 @@ module tcr_itr_chk
   assert property (@(posedge clk) disable iff (!rst_n) jump_valid |-> jump < read_omega)
   else $error("zero-phase jump of a bit or more");
 
-  // The zero-phase start takes three cycles from the detection to the jump size.
+  // The zero-phase start takes three cycles from the detection to the jump
+  // size. A read start on the way clears it.
   a_jump_after_detection :
-  assert property (@(posedge clk) disable iff (!rst_n) detect |-> ##3 jump_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) detect && !start ##1 !start [* 2] |=> jump_valid)
   else $error("zero-phase jump not three cycles after the 2T detection");
 
   // The integrator's offset must be the clamp of its whole sum.
@@ -245,6 +271,10 @@ module tcr_itr_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(acq_valid && track_valid))
   else $error("acquisition and tracking errors in one ADC word");
 
+  a_loop_only_in_run :
+  assert property (@(posedge clk) disable iff (!rst_n) !nco_advance |-> loop_freeze)
+  else $error("timing loop open outside the ADC words of a read");
+
   a_freeze_no_kick :
   assert property (@(posedge clk) disable iff (!rst_n) freeze && !nco_load |=> nco_kick == '0)
   else $error("kick while frozen");
@@ -270,6 +300,13 @@ module tcr_itr_chk
       out_valid && !out_read_start && track_fill != '0 |->
       TED_TAG_W'(track_head - track_due) < TAG_HALF)
   else $error("tracking error of word tag %0d missed its word", track_head);
+
+  // A qualification reported before the read's first ready word belongs to the previous read.
+  a_track_from_read :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      track_known
+  ) |-> bits_in_q >= BIT_IDX_W'(DET_READY_READ * LANES))
+  else $error("tracking word %0d taken from the previous read", track_word);
 
   // The first tracking word must be known before acquisition reaches it.
   a_track_word_ahead :
@@ -350,6 +387,11 @@ module tcr_itr_chk
   a_read_start_is_sector_start :
   assert property (@(posedge clk) disable iff (!rst_n) out_read_start |-> out_sector_start);
 
+  a_no_sector_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && out_sector_start && !out_read_start |-> last_gate_q)
+  else $error("sector start after an aborted field");
+
   a_gate_never_returns :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid |-> ((out_gate & (out_gate + LANES'(1))) == '0) &&
@@ -374,14 +416,15 @@ module tcr_itr_chk
       last_group && gate_now, LAST_REF_DELAY
   ));
 
+  // A read start before the request cycle cancels the request.
   a_b2b_request_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-      last_group |-> ##B2B_REQ_DELAY snap_req == gate_now);
+      last_group ##1 !start [* B2B_REQ_DELAY] |-> snap_req == gate_now);
 
   a_b2b_request_only :
   assert property (@(posedge clk) disable iff (!rst_n) snap_req && !start_req |-> $past(
       last_group, B2B_REQ_DELAY
-  ) && gate_now);
+  ) && gate_now && start_age_q >= AGE_W'(B2B_REQ_DELAY - 1));
 
   // FORMAL PROPERTIES
   // Copies of the gearbox proof. A model queue takes the lane outputs of each
@@ -557,6 +600,7 @@ bind tcr_itr tcr_itr_chk u_itr_chk (
     .nco_mult        (u_nco.step_mult),
     .nco_kick        (u_nco.kick),
     .freeze          (cfg.freeze_timing),
+    .loop_freeze     (u_loop.freeze),
     .integ           (u_loop.offset_q),
     .acq_valid       (acq_valid),
     .use_error       (u_loop.use_error),
@@ -578,6 +622,7 @@ bind tcr_itr tcr_itr_chk u_itr_chk (
     .track_due       (u_loop.due_tag),
     .track_set       (ted.track_set),
     .track_word      (ted.track_word),
+    .track_known     (track_known_q),
     .group_first     (group_first_q),
     .boundary_pending(boundary_pending_q),
     .found           (syncpos.found),

@@ -510,7 +510,7 @@ module tcr_itr_tb;
     foreach (rd.first_bit[s]) begin
       longint last = rd.first_bit[s] + FIELD_BITS - 1;
       longint c = rd.last_tap_cycle(last);
-      sector_words.push_back((last >> 3) + 1);
+      if (c < rd.f) sector_words.push_back((last >> 3) + 1);
       if (c < rd.f) ref_expected.push_back(c + LAST_REF_DELAY);
       if (c + B2B_REQ_DELAY < rd.f) req_expected.push_back(c + B2B_REQ_DELAY);
     end
