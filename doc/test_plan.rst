@@ -499,6 +499,45 @@ Tests
        following the rule would find the mark in the second read, and one
        that qualified on read bit 0 would time out in the first. A clean read
        follows.
+   * - b2b_request_after_abort
+     - Zone 2 with the loop off at ω = 2^24 + 1 and φ_0 = 0, so that c(k) =
+       r + 20 + ⌊(k + 4) / 8⌋. Reads of one sector with a lead-in of 100
+       bits, the gate low for the single cycle f, 3 to 7 cycles before
+       c(k_last). The sector must abort without a back-to-back request, and
+       the read from f + 9 must use zone 2 from its own request in r + 1,
+       while ``zone_sel`` selects zone 9 (not valid) or zone 5 (ω = 2^24 +
+       2^20) from r + 2 to r + 30, over c(k_last) + 8. Each pass gives two
+       marks, one abort, one sector end and no zone error or timeout, and
+       the second sector is delivered clean at c(k_last) + L with
+       ``LOOP_FREQ`` at zone 2's ω.
+   * - mark_in_last_word
+     - A lead-in of 104 bits puts the mark's last bit e = 639 on lane 7 of
+       word 79, and the gate falls in c(e) − 8, so that word 79 is the
+       read's last word. The mark is found, ``SYNC_POS`` reads 640 and the
+       sector aborts. Falls in c(e) − 9 (no event) and c(e) − 7 (mark and
+       abort) are made as well, each with the timing loop closed and frozen
+       from the rise. c(e) and D come from the twin in a trial read on the
+       same ADC words, and with the loop closed the lead-in moves by one bit
+       where the mark is decided a bit early. Each fall is followed by reads
+       of one, two and one sectors, all delivered clean.
+   * - rise_after_detection
+     - The gate is low for one cycle in A(w_d) − 1, A(w_d) and A(w_d) + 1,
+       so the read ends before the zero-phase jump's first word, and the
+       next read starts in f + 9 with the loop closed. Its sector must be
+       delivered clean with no abort or timeout. A(w_d) comes from a trial
+       read on the same ADC words. The jump starts in the ADC word of the
+       bit before the first one interpolated away from φ_0 + kω, and A(w_d)
+       lies 12 words earlier.
+   * - apb_held_through_reset
+     - An APB access is held through a reset that starts in its setup phase
+       or in its first access cycle and lasts 1 to 6 cycles. The accesses
+       are writes of ``SYNC_QUAL``, of ``ERASE_CFG`` byte 0 and of a zone
+       shadow word, reads of ``ID``, ``SYNC_ACQ_LIMIT`` and the shadow word,
+       a write to the active window and a read of an undefined address, with
+       the registers set away from their reset values before each reset.
+       Every access must complete after the zone table clear with the read
+       data of the cleared registers, each write must take effect, and only
+       the last two get ``pslverr``, changing nothing.
 
 The fail and erase tests read their sectors under one gate with ready high.
 Every sector must start exactly at c(k_last) + L with ``sts_fail`` as the
@@ -1044,6 +1083,13 @@ design still shows. The checks that most tests share are these:
        the second, with the gate low, and again with the gate high. Each
        clear drops the gate in the next clock with no event, and a train is
        found after the last enable, the first wedge in SEARCH.
+   * - enable_gray
+     - A SEARCH wedge at 8 samples per cell, found by a reference run whose
+       samples later runs repeat after a reset. Each later run clears
+       ``CTRL.enable`` in one clock c from the 27th bit of the Gray field to
+       8 clocks after its 31st. The gate falls in clock c + 1, no result or
+       event comes from c + 1 on, and the SAM event comes in the clock of
+       the reference run.
    * - ctrl_search
      - ``CTRL.search`` written in the preamble of the first wedge in SEARCH
        and between wedges in TRACK. Each restart holds the gate low for

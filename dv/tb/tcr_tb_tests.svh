@@ -61,6 +61,10 @@
         "sync_window_zero": return 45_000;
         "qual_len_zero": return 35_000;
         "tap_stream": return 120_000;
+        "b2b_request_after_abort": return 150_000;
+        "mark_in_last_word": return 180_000;
+        "rise_after_detection": return 30_000;
+        "apb_held_through_reset": return 40_000;
         default: return 20_000;
       endcase
     endfunction
@@ -2911,6 +2915,10 @@
         "sync_window_zero": test_sync_window_zero();
         "qual_len_zero": test_qual_len_zero();
         "tap_stream": test_tap_stream();
+        "b2b_request_after_abort": test_b2b_request_after_abort();
+        "mark_in_last_word": test_mark_in_last_word();
+        "rise_after_detection": test_rise_after_detection();
+        "apb_held_through_reset": test_apb_held_through_reset();
         default: $fatal(1, "unknown test %s", test_name);
       endcase
     endtask
@@ -3242,4 +3250,414 @@
       expect_events(EV_SYNC_TIMEOUT, 1);
       expect_events(EV_ABORT, 0);
       expect_events(EV_SECTOR_END, 2);
+    endtask
+
+    // READS PLACED BY THE TEST
+    // Sets the read geometry and renders the track for a read that rises in
+    // cycle rise, with read bit 0 on the track bit lead bits after the
+    // sector's first preamble bit. A negative lead starts the read in the gap
+    // ahead of the sector. The gate and zone_sel are left to the caller.
+    task automatic place_read(int sector, int zone, int lead, longint rise, longint rise_word = -1);
+      real first_bit_sample;
+      current_read.rise = rise;
+      current_read.first_track_bit = tcr_chan_sector_bit(sector, 0) + longint'(lead);
+      current_read.phase = longint'(shadow_image[zone][FLD_START_PHASE+:FLD_START_PHASE_W]);
+      current_read.omega = zone_omega(shadow_image[zone]);
+      current_read.zone = zone;
+      current_read.step = real'(current_read.omega) / real'(FRAC_ONE) / (1.0 + channel_ppm * 1.0e-6);
+      current_read.open_loop = loop_cfg_value[0] || shadow_image[zone][FLD_KP_ACQ+:FLD_LOOP_SHIFT_W] == '0;
+      adc_shift = rise_word < 0 ? 0 : rise_word - rise;
+      tcr_chan_set_rate(real'(current_read.omega) / real'(FRAC_ONE), channel_ppm);
+      first_bit_sample = 8.0 * real'(rise + START_DELAY) + real'(current_read.phase) / real'(FRAC_ONE) -
+          real'(current_read.first_track_bit) * current_read.step;
+      tcr_chan_render(first_bit_sample + 8.0 * real'(adc_shift));
+      splice_at = NEVER;
+      splice_bit = NEVER;
+      splice_shift = 0.0;
+      $display("cycle %0d: read rises in cycle %0d, zone %0d, phase 0x%06x, bit 0 on track bit %0d (lead %0d)", cycle,
+               rise, zone, current_read.phase, current_read.first_track_bit, lead);
+    endtask
+
+    // Rises three cycles on, or once the previous read is idle.
+    task automatic begin_read_at_lead(int sector, int zone, int lead, longint rise_word = -1);
+      longint rise = cycle + 3;
+      if (gate_fall_at != NEVER && rise < gate_fall_at + FLUSH + 2) rise = gate_fall_at + FLUSH + 2;
+      zone_plan.push_back('{cycle + 1, zone});
+      place_read(sector, zone, lead, rise, rise_word);
+      gate_rise_at = rise;
+      gate_fall_at = NEVER;
+    endtask
+
+    // Gate low in cycle fall alone, so the next read starts in fall + 9.
+    // Returns in that cycle, after the last ADC word of the old read's flush
+    // has been driven, so that the caller can render the new read.
+    task automatic gate_low_one_cycle(longint fall);
+      schedule_fall(fall);
+      wait_until_cycle(fall);
+      gate_rise_at = fall + 1;
+      gate_fall_at = NEVER;
+      wait_until_cycle(fall + FLUSH + 1);
+    endtask
+
+    // Lead of a read whose bit lead_in decides the sector's first preamble bit.
+    function automatic int lead_for(int lead_in, int zone);
+      return zone_delay[zone] - lead_in;
+    endfunction
+
+    // BACK-TO-BACK REQUEST OF AN ABORTED SECTOR
+    // Zone 2 reads with the loop off at ω = 2^24 + 1 and φ_0 = 0, so c(k) =
+    // r + 20 + ⌊(k + 4) / 8⌋ exactly. The gate is low for the single cycle
+    // f, 3 to 7 cycles before c(k_last), so the sector aborts and makes no
+    // back-to-back request, and the next read starts in f + 9 with its own
+    // request in r + 1. zone_sel then selects zone 9 (not valid) or zone 5
+    // (another rate) from r + 2 to r + 30, over c(k_last) + 8, so a request
+    // left over from the aborted sector shows as a zone error or a timeout.
+    localparam longint ABORT_READ_OMEGA = (64'd1 << 24) + 1;
+    localparam longint OTHER_ZONE_OMEGA = (64'd1 << 24) + (64'd1 << 20);
+    localparam int ABORT_READ_LEAD_IN = 100;
+
+    task automatic test_b2b_request_after_abort();
+      int offsets[5] = '{-4, -3, -5, -6, -7};
+      int other_zones[2] = '{9, 5};
+      zone_image_t image = with_phase(case_d20, 0);
+      bring_up();
+      image[FLD_KP_ACQ+:FLD_LOOP_SHIFT_W] = '0;
+      image[FLD_OMEGA+:FLD_OMEGA_W] = FLD_OMEGA_W'(ABORT_READ_OMEGA);
+      set_zone(2, image);
+      image[FLD_OMEGA+:FLD_OMEGA_W] = FLD_OMEGA_W'(OTHER_ZONE_OMEGA);
+      set_zone(5, image);
+      set_zone_valid(16'h0027);
+
+      foreach (offsets[i])
+        foreach (other_zones[z]) begin
+          int lead = lead_for(ABORT_READ_LEAD_IN, 2);
+          int seq;
+          longint last_bit;
+          longint data_end;
+          longint fall;
+          longint rise;
+          longint first_bit;
+          step = $sformatf("gate low in c(k_last) %0d, zone %0d from r + 2", offsets[i], other_zones[z]);
+          mark_start();
+          lay_sectors(2);
+
+          // Read A, aborted
+          begin_read_at_lead(laid[0], 2, lead);
+          last_bit = read_bit(current_read, tcr_chan_sector_bit(laid[0], 3), 2);
+          data_end = data_end_cycle(current_read, laid[0]);
+          if (data_end != current_read.rise + START_DELAY + ((last_bit + 4) >>> 3))
+            fail($sformatf("read geometry gives c(k_last) %0d for k_last %0d", data_end, last_bit));
+          fall = data_end + longint'(offsets[i]);
+          gate_low_one_cycle(fall);
+
+          // Read B from f + 9
+          rise = fall + FLUSH + 1;
+          place_read(laid[1], 2, lead, rise);
+          seq = seq_now();
+          expect_sector(laid[1], seq, 1'b1, 2);
+          zone_select_at(rise + 2, other_zones[z]);
+          zone_select_at(rise + 31, 2);
+          $display("k_last %0d, c(k_last) %0d, gate low in %0d, read B rises in %0d", last_bit, data_end, fall, rise);
+          first_bit = read_bit(current_read, tcr_chan_sector_bit(laid[1], 2), 2);
+          end_read_after(laid[1]);
+          tick(64);
+
+          expect_events(EV_SYNC_FOUND, 2);
+          expect_events(EV_ABORT, 1);
+          expect_events(EV_SECTOR_END, 1);
+          expect_events(EV_ZONE_ERROR, 0);
+          expect_events(EV_SYNC_TIMEOUT, 0);
+          if (all_events[EV_SYNC_FOUND] - events_at_start[EV_SYNC_FOUND] == 2 &&
+              all_events[EV_ABORT] - events_at_start[EV_ABORT] == 1 &&
+              last_event_at[EV_ABORT] >= last_event_at[EV_SYNC_FOUND])
+            fail($sformatf("abort of read A in cycle %0d, after the mark of read B in %0d", last_event_at[EV_ABORT],
+                           last_event_at[EV_SYNC_FOUND]));
+          reg_check(REG_LOOP_FREQ, 32'(ABORT_READ_OMEGA), {"LOOP_FREQ after read B, ", step});
+          reg_check(REG_SYNC_POS, 32'(first_bit), {"SYNC_POS after read B, ", step});
+          drain();
+          expect_delivered(1);
+          if (delivered.size() > delivered_at_start) begin
+            delivered_t entry = delivered[$];
+            if (entry.seq != (seq & SEQ_MASK) || entry.fail || entry.sector != laid[1])
+              fail($sformatf("read B delivered seq %0d of track sector %0d with sts_fail %0d, expected seq %0d of %0d",
+                             entry.seq, entry.sector, entry.fail, seq & SEQ_MASK, laid[1]));
+            if (entry.first_cycle != data_end_cycle(current_read, laid[1]) + LATENCY)
+              fail($sformatf("read B first beat in cycle %0d, c(k_last) + L is %0d", entry.first_cycle,
+                             data_end_cycle(current_read, laid[1]) + LATENCY));
+          end
+        end
+    endtask
+
+    // MARK ON LANE 7 OF A READ'S LAST WORD
+    // With a lead-in of 104 bits the mark's last bit e = 639 is lane 7 of
+    // word 79. A gate fall in c(e) - 8 makes word 79 the read's last word, so
+    // the mark is found with no data bit after it and the sector aborts. The
+    // reads after it must frame every sector as usual. A fall one cycle
+    // earlier ends the read before the mark, one cycle later in the field.
+    // The first read is made with the timing loop closed and again frozen
+    // from the rise. c(e) and D are taken from the twin in a trial read on
+    // the same ADC words, held until c(e) is known. The closed loop can
+    // decide the track one bit later, so the trial moves the lead-in by a
+    // bit until D = e + 1.
+    localparam int LAST_WORD_LEAD_IN = 104;
+    localparam longint LAST_WORD_MARK_END = 639;
+    localparam longint LAST_WORD_RISE_WORD = 30_000;
+
+    task automatic last_word_trial(int sector, int lead, output longint mark_end, output longint first_bit);
+      int mark = tcr_twin_event_count(EV_SYNC_FOUND);
+      longint give_up;
+      begin_read_at_lead(sector, 0, lead, LAST_WORD_RISE_WORD);
+      give_up = current_read.rise + 300;
+      do begin
+        @(posedge clk);
+        mark_end = tcr_twin_bit_cycle(LAST_WORD_MARK_END);
+        if (cycle > give_up) $fatal(1, "watchdog: c(%0d) never known (step '%s')", LAST_WORD_MARK_END, step);
+      end while (mark_end < 0);
+      mark_end -= current_read.rise;
+      schedule_fall(cycle + 40);
+      wait_idle();
+      tick(64);
+      first_bit = tcr_twin_event_count(EV_SYNC_FOUND) > mark ? tcr_twin_sector_first_bit(mark) : -1;
+      $display("lead-in %0d: c(e) = r + %0d, D %0d", zone_delay[0] - lead, mark_end, first_bit);
+    endtask
+
+    task automatic test_mark_in_last_word();
+      logic [31:0] loop_settings[2] = '{32'h0, FREEZE_TIMING};
+      int lead_ins[3] = '{LAST_WORD_LEAD_IN, LAST_WORD_LEAD_IN + 1, LAST_WORD_LEAD_IN - 1};
+      int offsets[3] = '{-8, -9, -7};
+      int sectors_per_read[3] = '{1, 2, 1};
+      int sector;
+      bring_up();
+      lay_sectors(1);
+      sector = laid[0];
+
+      foreach (loop_settings[s]) begin
+        string loop = loop_settings[s] == '0 ? "loop closed" : "loop frozen";
+        int lead = 0;
+        longint mark_end = -1;
+        longint first_bit = -1;
+        step = $sformatf("c(e) and D from the twin, %s", loop);
+        set_loop_cfg(loop_settings[s]);
+        foreach (lead_ins[l])
+          if (first_bit != LAST_WORD_MARK_END + 1) begin
+            lead = lead_for(lead_ins[l], 0);
+            last_word_trial(sector, lead, mark_end, first_bit);
+          end
+        if (first_bit != LAST_WORD_MARK_END + 1)
+          fail($sformatf("%s: no lead-in puts D on %0d", loop, LAST_WORD_MARK_END + 1));
+
+        foreach (offsets[i]) begin
+          bit found = offsets[i] >= -8;
+          longint fall;
+          step = $sformatf("gate fall in c(e) %0d, %s", offsets[i], loop);
+          mark_start();
+          set_zone(0, with_phase(case_d20, phase_q));
+          set_loop_cfg(loop_settings[s]);
+          begin_read_at_lead(sector, 0, lead, LAST_WORD_RISE_WORD);
+          fall = current_read.rise + mark_end + longint'(offsets[i]);
+          schedule_fall(fall);
+          wait_idle();
+          tick(64);
+          expect_events(EV_SYNC_FOUND, int'(found));
+          expect_events(EV_ABORT, int'(found));
+          expect_events(EV_SECTOR_END, 0);
+          expect_events(EV_SYNC_TIMEOUT, 0);
+          if (found && last_event_at[EV_ABORT] < last_event_at[EV_SYNC_FOUND])
+            fail($sformatf("mark found in cycle %0d, abort in %0d", last_event_at[EV_SYNC_FOUND],
+                           last_event_at[EV_ABORT]));
+          if (found) reg_check(REG_SYNC_POS, 32'(LAST_WORD_MARK_END + 1), {"SYNC_POS, ", step});
+
+          set_loop_cfg('0);
+          foreach (sectors_per_read[r]) begin
+            step = $sformatf("read %0d after the gate fall in c(e) %0d, %s", r + 1, offsets[i], loop);
+            lay_sectors(sectors_per_read[r]);
+            read_all(0, draw_phase());
+          end
+          drain();
+          expect_delivered(4);
+          expect_events(EV_SECTOR_END, 4);
+          expect_events(EV_SYNC_TIMEOUT, 0);
+          for (int d = delivered_at_start; d < delivered.size(); d++)
+            if (delivered[d].fail || delivered[d].sector < 0)
+              fail($sformatf("%s: seq %0d delivered with sts_fail %0d%s", step, delivered[d].seq, delivered[d].fail,
+                             delivered[d].sector < 0 ? ", not a sector of the reads" : ""));
+        end
+      end
+      set_zone(0, with_phase(case_d20, phase_q));
+    endtask
+
+    // READ START AFTER A 2T DETECTION
+    // The gate is low for one cycle f in A(w_d) - 1 to A(w_d) + 1, A(w_d)
+    // being the ADC word that holds the last tap of the detection word. The
+    // read ends before the jump's first word A(w_d) + 12, so the jump is
+    // dropped, and the next read from f + 9 must start without it. A(w_d)
+    // comes from a first read on the same ADC words: up to the jump the
+    // positions are the open loop's, and the jump adds x to every step of
+    // word m_z, so the first bit off φ_0 + kω is the second bit of that word.
+    localparam longint DETECT_RISE_WORD = 50_000;
+    localparam int DETECT_LEAD = 8;
+    localparam longint JUMP_WORDS_AFTER_DETECTION = 12;
+
+    task automatic find_jump_word(output longint jump_word);
+      longint k = 0;
+      longint give_up = current_read.rise + START_DELAY + 200;
+      jump_word = -1;
+      wait_until_cycle(current_read.rise + 2);
+      if (tcr_twin_read_start() != current_read.rise)
+        fail($sformatf("twin read started in cycle %0d, bench rise %0d", tcr_twin_read_start(), current_read.rise));
+      while (jump_word < 0) begin
+        real at;
+        real open_loop_at;
+        at = tcr_twin_read_bit_sample(k);
+        if (at < 0.0) begin
+          if (cycle > give_up) $fatal(1, "watchdog: no jump in the positions of bits 0 to %0d (step '%s')", k, step);
+          @(posedge clk);
+          continue;
+        end
+        open_loop_at = 8.0 * real'(current_read.rise + START_DELAY) +
+            real'(current_read.phase + k * current_read.omega) / real'(FRAC_ONE);
+        if (at < open_loop_at - 1.0e-9) fail($sformatf("bit %0d interpolated %g samples before the open loop", k, open_loop_at - at));
+        if (at > open_loop_at + 1.0e-9) begin
+          jump_word = (((current_read.phase + (k - 1) * current_read.omega) >>> 24) + 4) >>> 3;
+          $display("bit %0d interpolated %g samples after the open loop, jump from ADC word %0d", k,
+                   at - open_loop_at, jump_word);
+        end
+        k++;
+      end
+    endtask
+
+    // A(v) of the open loop.
+    function automatic longint word_last_tap(longint word);
+      return (((current_read.phase + (8 * word + 7) * current_read.omega) >>> 24) + 4) >>> 3;
+    endfunction
+
+    task automatic test_rise_after_detection();
+      int offsets[3] = '{-1, 0, 1};
+      longint jump_word;
+      longint detect_word = -1;
+      longint detect_adc;
+      bring_up();
+      lay_sectors(2);
+
+      step = "A(w_d) from the twin";
+      mark_start();
+      begin_read(laid[0], 0, phase_q, DETECT_LEAD, 0.0, DETECT_RISE_WORD);
+      find_jump_word(jump_word);
+      detect_adc = jump_word - JUMP_WORDS_AFTER_DETECTION;
+      for (longint w = 3; w < 64 && detect_word < 0; w++) if (word_last_tap(w) == detect_adc) detect_word = w;
+      if (detect_word < 0) fail($sformatf("no word w >= 3 has A(w) = %0d", detect_adc));
+      $display("w_d %0d, A(w_d) %0d, jump from ADC word %0d", detect_word, detect_adc, jump_word);
+      schedule_fall(current_read.rise + START_DELAY + jump_word + 20);
+      wait_idle();
+      tick(64);
+      expect_events(EV_SYNC_FOUND, 0);
+
+      foreach (offsets[i]) begin
+        int seq;
+        longint fall;
+        step = $sformatf("gate low in A(w_d) %0d", offsets[i]);
+        mark_start();
+        begin_read(laid[0], 0, phase_q, DETECT_LEAD, 0.0, DETECT_RISE_WORD);
+        fall = current_read.rise + START_DELAY + detect_adc + longint'(offsets[i]);
+        $display("gate low in cycle %0d, r + %0d", fall, fall - current_read.rise);
+        gate_low_one_cycle(fall);
+        place_read(laid[1], 0, DETECT_LEAD, fall + FLUSH + 1);
+        seq = seq_now();
+        expect_sector(laid[1], seq);
+        end_read_after(laid[1]);
+        drain();
+        expect_events(EV_SYNC_FOUND, 1);
+        expect_events(EV_SECTOR_END, 1);
+        expect_events(EV_ABORT, 0);
+        expect_events(EV_SYNC_TIMEOUT, 0);
+        expect_delivered(1);
+        if (delivered.size() > delivered_at_start &&
+            (delivered[$].fail || delivered[$].seq != (seq & SEQ_MASK) || delivered[$].sector != laid[1]))
+          fail($sformatf("%s: seq %0d of track sector %0d delivered with sts_fail %0d", step, delivered[$].seq,
+                         delivered[$].sector, delivered[$].fail));
+      end
+    endtask
+
+    // APB ACCESS HELD THROUGH A RESET
+    // The master holds an access until pready, which stays low in every reset
+    // cycle and through the zone table clear, so an access in progress when
+    // rst_n falls completes after the clear as an access made then. rst_n
+    // falls in the setup phase or in the first access cycle and stays low
+    // for 1 to 6 cycles. Before each reset the registers involved are set
+    // away from their reset values.
+    typedef struct {
+      string name;
+      bit write;
+      logic [13:0] address;
+      logic [31:0] data;
+      logic [3:0] strobe;
+      logic [31:0] expected;  // read data, or the register after the write
+      bit error;
+    } held_access_t;
+
+    localparam logic [31:0] HELD_SHADOW_BEFORE = 32'h1357_9BDF;
+
+    function automatic logic [13:0] held_shadow_address();
+      return zone_addr(REG_ZONE_SHADOW, 3, 1, 2);
+    endfunction
+
+    task automatic held_access_trial(held_access_t access, int reset_phase, int reset_length);
+      logic [31:0] data;
+      bit error;
+      longint after;
+      reg_write(REG_SYNC_QUAL, 32'h77);
+      reg_write(REG_SYNC_ACQ_LIMIT, 32'h123);
+      reg_write(REG_ERASE_CFG, 32'h1111);
+      reg_write(held_shadow_address(), HELD_SHADOW_BEFORE);
+
+      reset_from = cycle + 1 + longint'(reset_phase);
+      reset_until = reset_from + longint'(reset_length);
+      after = reset_until;
+      tick();
+      apb_access(access.write, access.address, access.data, access.strobe, data, error);
+      forget_zones();
+      if (error != access.error) fail($sformatf("%s: pslverr %0d, expected %0d", step, error, access.error));
+      if (!access.write && !access.error && data !== access.expected)
+        fail($sformatf("%s: read 0x%08x, expected 0x%08x", step, data, access.expected));
+      if (apb_done_cycle < after + longint'(ZONE_CLEAR) - 1 || apb_done_cycle > after + longint'(ZONE_CLEAR) + 350)
+        fail($sformatf("%s: access completed in cycle %0d, reset ended in %0d", step, apb_done_cycle, after - 1));
+
+      reg_check(REG_STATUS, 32'h1, {"STATUS, ", step});
+      if (access.write && !access.error) reg_check(access.address, access.expected, {"write effect, ", step});
+      if (access.write && access.error) reg_check(access.address, 32'h0, {"refused write, ", step});
+      if (!(access.write && access.address == REG_SYNC_QUAL)) reg_check(REG_SYNC_QUAL, SYNC_QUAL_RESET, step);
+      if (!(access.write && access.address == REG_ERASE_CFG)) reg_check(REG_ERASE_CFG, ERASE_CFG_RESET, step);
+      reg_check(REG_SYNC_ACQ_LIMIT, SYNC_ACQ_LIMIT_RESET, step);
+      if (!(access.write && access.address == held_shadow_address()))
+        reg_check(held_shadow_address(), 32'h0, {"zone shadow, ", step});
+    endtask
+
+    task automatic test_apb_held_through_reset();
+      string phases[2] = '{"setup phase", "first access cycle"};
+      held_access_t accesses[8] = '{
+          '{"write of SYNC_QUAL", 1'b1, REG_SYNC_QUAL, 32'h1234_5655, 4'hF, 32'h55, 1'b0},
+          '{"read of ID", 1'b0, REG_ID, 32'h0, 4'h0, ID_VALUE, 1'b0},
+          '{"read of SYNC_ACQ_LIMIT", 1'b0, REG_SYNC_ACQ_LIMIT, 32'h0, 4'h0, SYNC_ACQ_LIMIT_RESET, 1'b0},
+          '{"write of ERASE_CFG byte 0", 1'b1, REG_ERASE_CFG, 32'hFFFF_FF5A, 4'h1,
+            (ERASE_CFG_RESET & 32'h3F00) | 32'h5A, 1'b0},
+          '{"write of the zone shadow", 1'b1, zone_addr(REG_ZONE_SHADOW, 3, 1, 2), 32'hA5A5_5A5A, 4'hF,
+            32'hA5A5_5A5A, 1'b0},
+          '{"read of the zone shadow", 1'b0, zone_addr(REG_ZONE_SHADOW, 3, 1, 2), 32'h0, 4'h0, 32'h0, 1'b0},
+          '{"write of the active zone window", 1'b1, zone_addr(REG_ZONE_ACTIVE, 3, 1, 2), 32'hFFFF_FFFF, 4'hF,
+            32'h0, 1'b1},
+          '{"read of an undefined address", 1'b0, 14'h00C, 32'h0, 4'h0, 32'h0, 1'b1}};
+      bring_up();
+      mark_start();
+      foreach (accesses[a])
+        foreach (phases[p])
+          for (int length = 1; length <= 6; length++) begin
+            step = $sformatf("%s, reset from its %s for %0d cycles", accesses[a].name, phases[p], length);
+            held_access_trial(accesses[a], p, length);
+          end
+      reg_write(REG_SYNC_QUAL, SYNC_QUAL_RESET);
+      reg_write(REG_ERASE_CFG, ERASE_CFG_RESET);
+      setup_zones();
+      clean_read();
+      drain();
+      expect_delivered(1);
     endtask
