@@ -653,7 +653,9 @@ snapshot of one zone, in the request cycle:
 - back-to-back, cycle c(k_last) + ``B2B_REQ_DELAY`` (8), where k_last is the
   previous sector's last data bit, and only if ``read_gate`` has stayed high
   through that cycle. If the gate fell earlier, the read is ending and no
-  further sector starts under it.
+  snapshot is requested. After a field that completed, the next word is
+  still a sector start word w_s, and the sector ends with the read without an
+  event. After an aborted field no sector starts.
 
 In the request cycle the register unit samples ``zone_sel`` and checks
 ``ZONE_VALID`` for that zone. If the zone is valid, the zone's four active
@@ -942,7 +944,8 @@ Each of ``evt_sync_found``, ``evt_sync_timeout``, ``evt_sector_end`` and
 ``evt_abort`` comes once, in the order of the bits that cause it, within 32
 cycles after the last-tap cycle of that bit (the mark's last bit, the bit at
 which the limit or window runs out, the field's last bit). ``evt_abort``
-comes within 32 cycles after the gate's fall f.
+comes within 32 cycles after the gate's fall f, and in the cycle of its
+sector's ``evt_sync_found`` at the earliest.
 
 Modulation decoder
 ------------------
@@ -1315,9 +1318,9 @@ Errors and mode changes
        where the RS and CRC checks flag it, and a back-to-back sector starts
        F bits into the next preamble
    * - Gate falls before the data field
-     - If the flush emits the mark's last bit, ``evt_sync_found`` then
-       ``evt_abort``, slot freed. Otherwise the read ends after the flush with
-       no event
+     - If the flush emits the mark's last bit, ``evt_sync_found`` and, in the
+       same cycle or later, ``evt_abort``, slot freed. Otherwise the read ends
+       after the flush with no event
    * - Gate falls in or before the last data bit's last-tap cycle
      - ``evt_abort``, counter, slot freed, nothing output
    * - Gate falls after the last data bit's last-tap cycle
