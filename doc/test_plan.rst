@@ -538,6 +538,31 @@ Tests
        Every access must complete after the zone table clear with the read
        data of the cleared registers, each write must take effect, and only
        the last two get ``pslverr``, changing nothing.
+   * - rise_after_qualification
+     - Read A runs with the loop closed at +400 ppm from 8 bits into the
+       preamble, so that it qualifies in word w_q = 22, and the gate is low
+       for one cycle f from A(w_q) to A(w_q) + 12. A(w_q) comes from the
+       twin's positions in a trial read on the same ADC words. Read B rises
+       in f + 9, 300 bits ahead of the next preamble, at 26 dB. Its erasure
+       lists, status, ``SYNC_POS`` and ``LOOP_FREQ`` must equal the twin's
+       and those of a reference read of B alone on the same ADC words, and
+       its sector is delivered with the written data at c(k_last) + L.
+   * - zone_error_after_pulse
+     - Read A runs with the loop closed, and the gate is low for one cycle f
+       in every cycle from A(w_d) + 14 to A(w_d) + 40, while acquisition
+       errors are due. A's track goes on through f + 8, and ``zone_sel``
+       selects zone 9 (not valid) for the request of read B in f + 10. B must
+       give its zone error in f + 11 and no other event, and ``LOOP_FREQ``
+       after B must hold the twin's value for A's last ADC word. A(w_d) is
+       found as in rise_after_detection. A clean read follows.
+   * - abort_before_field_end
+     - The timing loop is frozen and the equalizer loops run. The gate falls
+       and stays low in c(k_last) − j, for j = 0 to 6, one read each. Each
+       read gives one mark, an abort within 32 cycles of the fall and no
+       sector end or timeout. ``zone_sel`` selects zone 9 from f + 1 over
+       c(k_last) + 8, so a snapshot request after the fall would give a zone
+       error. ``EQ_GAIN``, ``EQ_DC``, every ``EQ_TAP`` and ``LOOP_FREQ`` must
+       equal the twin's after each read. A clean read follows.
 
 The fail and erase tests read their sectors under one gate with ready high.
 Every sector must start exactly at c(k_last) + L with ``sts_fail`` as the

@@ -65,6 +65,9 @@
         "mark_in_last_word": return 180_000;
         "rise_after_detection": return 30_000;
         "apb_held_through_reset": return 40_000;
+        "rise_after_qualification": return 150_000;
+        "zone_error_after_pulse": return 30_000;
+        "abort_before_field_end": return 70_000;
         default: return 20_000;
       endcase
     endfunction
@@ -2919,6 +2922,9 @@
         "mark_in_last_word": test_mark_in_last_word();
         "rise_after_detection": test_rise_after_detection();
         "apb_held_through_reset": test_apb_held_through_reset();
+        "rise_after_qualification": test_rise_after_qualification();
+        "zone_error_after_pulse": test_zone_error_after_pulse();
+        "abort_before_field_end": test_abort_before_field_end();
         default: $fatal(1, "unknown test %s", test_name);
       endcase
     endtask
@@ -3657,6 +3663,230 @@
       reg_write(REG_SYNC_QUAL, SYNC_QUAL_RESET);
       reg_write(REG_ERASE_CFG, ERASE_CFG_RESET);
       setup_zones();
+      clean_read();
+      drain();
+      expect_delivered(1);
+    endtask
+
+    // READ START AFTER A QUALIFICATION
+    // Read A runs with the loop closed at 400 ppm from 8 bits into the
+    // preamble and qualifies in word 22. The gate is low for one cycle f in
+    // A(22) to A(22) + 12, and read B rises in f + 9, 300 bits ahead of the
+    // next preamble. B must run as a read with nothing before it: its sector,
+    // status, SYNC_POS and LOOP_FREQ must equal those of a reference read on
+    // the same ADC words, with B's rise on the same channel word each time.
+    // The channel is at 26 dB so that a loop that stops acquiring early also
+    // shows in the erasure lists and the status.
+    localparam int QUAL_WORD = 22;
+    localparam int QUAL_LEAD = 8;
+    localparam int QUAL_NEXT_LEAD = -300;
+    localparam real QUAL_PPM = 400.0;
+    localparam real QUAL_SNR = 26.0;
+    localparam longint QUAL_RISE_WORD = 60_000;
+    localparam longint QUAL_NEXT_RISE_WORD = 70_000;
+
+    typedef struct {
+      longint loop_freq;
+      longint sync_pos;
+      longint first_beat;  // from the rise
+      delivered_t sector;
+    } read_outcome_t;
+
+    // A(word) of the read in progress, from the positions the twin interpolates.
+    task automatic twin_word_last_tap(longint word, output longint adc_word);
+      longint give_up = current_read.rise + START_DELAY + word + 100;
+      real at;
+      wait_until_cycle(current_read.rise + 2);
+      if (tcr_twin_read_start() != current_read.rise)
+        fail($sformatf("twin read started in cycle %0d, bench rise %0d", tcr_twin_read_start(), current_read.rise));
+      forever begin
+        at = tcr_twin_read_bit_sample(8 * word + 7);
+        if (at >= 0.0) break;
+        if (cycle > give_up) $fatal(1, "watchdog: bit %0d never interpolated (step '%s')", 8 * word + 7, step);
+        @(posedge clk);
+      end
+      adc_word = (longint'($floor(at - 8.0 * real'(current_read.rise + START_DELAY))) + 4) >>> 3;
+    endtask
+
+    // Reads the sector of the read placed last to its end and checks it
+    // against the twin.
+    task automatic qualified_read_end(int sector, output read_outcome_t outcome);
+      int seq = seq_now();
+      longint rise = current_read.rise;
+      expect_sector(sector, seq);
+      end_read_after(sector);
+      tick(16);
+      outcome.loop_freq = tcr_twin_loop_freq();
+      outcome.sync_pos = tcr_twin_sync_pos();
+      reg_check(REG_LOOP_FREQ, 32'(outcome.loop_freq), {"LOOP_FREQ, ", step});
+      reg_check(REG_SYNC_POS, 32'(outcome.sync_pos), {"SYNC_POS, ", step});
+      drain();
+      expect_events(EV_SYNC_FOUND, 1);
+      expect_events(EV_SECTOR_END, 1);
+      expect_events(EV_ABORT, 0);
+      expect_events(EV_SYNC_TIMEOUT, 0);
+      expect_delivered(1);
+      if (delivered.size() == delivered_at_start) return;
+      outcome.sector = delivered[$];
+      outcome.first_beat = outcome.sector.first_cycle - rise;
+      if (outcome.sector.fail || outcome.sector.seq != seq || outcome.sector.sector != sector)
+        fail($sformatf("%s: seq %0d of track sector %0d delivered with sts_fail %0d, expected seq %0d of %0d", step,
+                       outcome.sector.seq, outcome.sector.sector, outcome.sector.fail, seq, sector));
+      if (outcome.sector.first_cycle != outcome.sector.last_tap + LATENCY)
+        fail($sformatf("%s: first beat in cycle %0d, c(k_last) + L is %0d", step, outcome.sector.first_cycle,
+                       outcome.sector.last_tap + LATENCY));
+    endtask
+
+    task automatic test_rise_after_qualification();
+      longint qual_adc;
+      read_outcome_t reference;
+      bring_up();
+      channel_ppm = QUAL_PPM;
+      tcr_chan_set_channel(QUAL_SNR, 2.0, 1.0, 0.0);
+      lay_sectors(2, 400, 400);
+
+      step = "read B with no read before it";
+      mark_start();
+      begin_read_at_lead(laid[1], 0, QUAL_NEXT_LEAD, QUAL_NEXT_RISE_WORD);
+      qualified_read_end(laid[1], reference);
+      $display("reference: LOOP_FREQ 0x%08x, SYNC_POS %0d, first beat r + %0d, corrected %0d, erasures %0d",
+               reference.loop_freq, reference.sync_pos, reference.first_beat, reference.sector.corrected,
+               reference.sector.erasures);
+
+      step = "A(w_q) from the twin";
+      begin_read(laid[0], 0, phase_q, QUAL_LEAD, 0.0, QUAL_RISE_WORD);
+      twin_word_last_tap(QUAL_WORD, qual_adc);
+      $display("A(%0d) = %0d", QUAL_WORD, qual_adc);
+      schedule_fall(cycle + 20);
+      wait_idle();
+
+      for (int offset = 0; offset <= 12; offset++) begin
+        longint fall;
+        read_outcome_t outcome;
+        step = $sformatf("gate low in A(w_q) + %0d", offset);
+        mark_start();
+        begin_read(laid[0], 0, phase_q, QUAL_LEAD, 0.0, QUAL_RISE_WORD);
+        fall = current_read.rise + START_DELAY + qual_adc + longint'(offset);
+        gate_low_one_cycle(fall);
+        place_read(laid[1], 0, QUAL_NEXT_LEAD, fall + FLUSH + 1, QUAL_NEXT_RISE_WORD);
+        qualified_read_end(laid[1], outcome);
+        if (outcome.loop_freq != reference.loop_freq)
+          fail($sformatf("%s: twin LOOP_FREQ 0x%08x, 0x%08x with no read before", step, outcome.loop_freq,
+                         reference.loop_freq));
+        if (outcome.sync_pos != reference.sync_pos)
+          fail($sformatf("%s: SYNC_POS %0d, %0d with no read before", step, outcome.sync_pos, reference.sync_pos));
+        if (outcome.first_beat != reference.first_beat || outcome.sector.corrected != reference.sector.corrected ||
+            outcome.sector.erasures != reference.sector.erasures)
+          fail($sformatf("%s: first beat r + %0d, corrected %0d, erasures %0d, with no read before %0d %0d %0d", step,
+                         outcome.first_beat, outcome.sector.corrected, outcome.sector.erasures, reference.first_beat,
+                         reference.sector.corrected, reference.sector.erasures));
+      end
+      channel_ppm = 0.0;
+      tcr_chan_set_channel(100.0, 2.0, 1.0, 0.0);
+    endtask
+
+    // ZONE ERROR AFTER A ONE-CYCLE GATE PULSE
+    // Read A runs with the loop closed and the gate low for one cycle f in
+    // A(w_d) + 14 to A(w_d) + 40, while acquisition errors are due. The ADC
+    // words of A's track go on through its flush, and read B, from f + 9,
+    // selects zone 9 (not valid) at its request. B must leave LOOP_FREQ at
+    // the value of A's last ADC word. A(w_d) comes from a first read on the
+    // same ADC words, as in rise_after_detection.
+    localparam longint PULSE_RISE_WORD = 80_000;
+    localparam int PULSE_INVALID_ZONE = 9;
+
+    task automatic test_zone_error_after_pulse();
+      longint jump_word;
+      longint detect_adc;
+      int moved = 0;
+      bring_up();
+      lay_sectors(1);
+
+      step = "A(w_d) from the twin";
+      begin_read(laid[0], 0, phase_q, DETECT_LEAD, 0.0, PULSE_RISE_WORD);
+      find_jump_word(jump_word);
+      detect_adc = jump_word - JUMP_WORDS_AFTER_DETECTION;
+      if (detect_adc < word_last_tap(3)) fail($sformatf("A(w_d) %0d lies before A(3)", detect_adc));
+      $display("A(w_d) %0d, jump from ADC word %0d", detect_adc, jump_word);
+      schedule_fall(cycle + 20);
+      wait_idle();
+
+      for (int offset = 14; offset <= 40; offset++) begin
+        longint fall;
+        longint last_freq;
+        step = $sformatf("gate low in A(w_d) + %0d, zone %0d at the next request", offset, PULSE_INVALID_ZONE);
+        mark_start();
+        begin_read(laid[0], 0, phase_q, DETECT_LEAD, 0.0, PULSE_RISE_WORD);
+        fall = current_read.rise + START_DELAY + detect_adc + longint'(offset);
+        zone_select_at(fall + 1, PULSE_INVALID_ZONE);
+        zone_select_at(fall + FLUSH + 4, 0);
+        gate_low_one_cycle(fall);
+        last_freq = tcr_twin_loop_freq();
+        if (last_freq != current_read.omega) moved++;
+        wait_event_count(EV_ZONE_ERROR, events_at_start[EV_ZONE_ERROR] + 1, 40, "zone error of read B");
+        expect_zone_error_at(fall + FLUSH + 2);
+        schedule_fall(fall + 40);
+        wait_idle();
+        reg_check(REG_LOOP_FREQ, 32'(last_freq), {"LOOP_FREQ after read B, ", step});
+        if (tcr_twin_loop_freq() != last_freq)
+          fail($sformatf("%s: twin LOOP_FREQ 0x%08x after read B, 0x%08x after read A", step, tcr_twin_loop_freq(),
+                         last_freq));
+        expect_events(EV_ZONE_ERROR, 1);
+        expect_events(EV_SYNC_FOUND, 0);
+        expect_events(EV_SYNC_TIMEOUT, 0);
+      end
+      if (moved == 0) fail("read A never moved the integrator; the test misses its case");
+      clean_read();
+      drain();
+    endtask
+
+    // ABORT BEFORE THE FIELD'S END
+    // With the timing loop frozen the read geometry gives c(k_last) exactly.
+    // The gate falls and stays low in c(k_last) - j, j = 0 to 6, so the
+    // flush emits words past the field while the sector aborts. No sector
+    // may start after it: zone 9 (not valid) is selected from f + 1 over
+    // c(k_last) + 8, so a snapshot request shows as a zone error, and the
+    // equalizer loops, which run on, must end at the twin's values.
+    localparam int ABORT_INVALID_ZONE = 9;
+
+    task automatic test_abort_before_field_end();
+      bring_up();
+      set_loop_cfg(FREEZE_TIMING);
+      for (int back = 0; back <= 6; back++) begin
+        int seq;
+        longint last_bit;
+        longint data_end;
+        longint fall;
+        step = $sformatf("gate falls in c(k_last) - %0d", back);
+        mark_start();
+        lay_sectors(1);
+        begin_read(laid[0], 0, phase_q);
+        seq = seq_now();
+        last_bit = read_bit(current_read, tcr_chan_sector_bit(laid[0], 3), 0);
+        data_end = data_end_cycle(current_read, laid[0]);
+        fall = data_end - longint'(back);
+        schedule_fall(fall);
+        zone_select_at(fall + 1, ABORT_INVALID_ZONE);
+        zone_select_at(data_end + 32, 0);
+        wait_until_cycle(data_end - 8);
+        if (tcr_twin_event_count(EV_SYNC_FOUND) <= seq)
+          fail($sformatf("%s: no mark from the twin by c(k_last) - 8", step));
+        else if (tcr_twin_sector_first_bit(seq) + FIELD_BITS - 1 != last_bit)
+          fail($sformatf("%s: twin k_last %0d, read geometry %0d", step,
+                         tcr_twin_sector_first_bit(seq) + FIELD_BITS - 1, last_bit));
+        wait_idle();
+        tick(40);
+        expect_events(EV_SYNC_FOUND, 1);
+        expect_events(EV_ABORT, 1);
+        expect_events(EV_SECTOR_END, 0);
+        expect_events(EV_ZONE_ERROR, 0);
+        expect_events(EV_SYNC_TIMEOUT, 0);
+        if (last_event_at[EV_ABORT] <= fall || last_event_at[EV_ABORT] > fall + 32)
+          fail($sformatf("%s: abort in cycle %0d, gate fall in %0d", step, last_event_at[EV_ABORT], fall));
+        check_loop_status(step);
+      end
+      set_loop_cfg('0);
+      mark_start();
       clean_read();
       drain();
       expect_delivered(1);
