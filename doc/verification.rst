@@ -625,8 +625,8 @@ as follows, and the checkers assert each of these rules in every simulation
 - Erasure lists: offers to one list come at least four cycles apart, clears
   included, in rising symbol order, and the cap changes only around a sector
   start, before the clear.
-- Registers: the APB master keeps the APB4 rules, and snapshot requests come
-  at least 128 cycles apart.
+- Registers: the APB master keeps the APB4 rules, may hold an access through
+  a reset or drop it, and snapshot requests come at least 128 cycles apart.
 - Servo sequencer: reset first, enable set and clear as the edges of an
   enable bit, CORDIC results exactly CORDIC_LAT after each block request,
   and burst D's end at most once per wedge, with the gate high, at least five

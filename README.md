@@ -12,9 +12,10 @@ demodulator (`tcr_servo_top`), which reads the servo wedges from the same
 ADC samples and drives the servo gate. Each block has its own top, file list
 and register port.
 
-This is release 1.2. The read channel implements version 1.2 of the
-interface specification, the retry decoder version 1.0 of its own
-specification and the servo demodulator version 1.1 of its own.
+The last release is 1.2, and the read channel's RTL has changed since. The
+read channel implements version 1.2 of the interface specification, the
+retry decoder version 1.0 of its own specification and the servo demodulator
+version 1.1 of its own.
 
 ```
  adc_data ─► tcr_itr ─► tcr_eq ─► tcr_det ─► tcr_sync ─► tcr_moddec ─► tcr_rsdec ─► m_axis_*
@@ -186,16 +187,16 @@ Read channel:
 | SNR at BER 1e-3 of the design against the floating-point model, 1,057,800 data bits a point, twin equal in every decision | within 0.2 dB | 24.14 dB against 24.21 dB | `make ber-rtl` |
 | SNR at BER 1e-3 of the bit-exact model chain against the floating-point model | within 0.2 dB | 24.11 dB against 24.21 dB | `make ber` |
 | Eight back-to-back sectors with 64-bit gaps, errors and erasures | full rate | 8 of 8 delivered, each first beat at L, no overrun | `make test` (`full_rate_b2b`) |
-| Setup slack at 2,590 ps, netlist with an ideal clock, before layout repair | at least 0 | -167.0 ps in `u_itr` (loop integrator, 49 levels, and two shorter paths of the unit at -40.6 and -24.0 ps), missed; every other unit +38.5 ps (`u_eq`) or more | `make synth` |
+| Setup slack at 2,590 ps, netlist with an ideal clock, before layout repair | at least 0 | -179.0 ps in `u_itr` (loop integrator, 50 levels, and the NCO's first position at -51.4 ps) and -4.1 ps in `u_eq` (the read start's fan-out to the tap accumulators), missed; every other unit +121.4 ps (`u_det`) or more | `make synth` |
 | Setup slack by the synthesis tool's layout estimate | at least 0 | +7 ps | `make synth` |
-| Cells, registers and area of the full design, macros as black boxes | none set | 277,911 cells, 37,733 registers, 43,927 µm² | `make synth` |
-| Setup slack after routing at 2,590 ps, WC / BC | at least 0 | +220.9 ps / +973.4 ps | `make pnr` |
-| Hold slack after routing, WC / BC | at least 0 | +30.4 ps / +20.2 ps | `make pnr` |
-| Setup and hold slack of the reset `rst_n` after routing, WC / BC | at least 0 | setup +220.9 / +995.3 ps, hold +354.8 / +175.6 ps | `make pnr` |
+| Cells, registers and area of the full design, macros as black boxes | none set | 278,416 cells, 37,733 registers, 43,970 µm² | `make synth` |
+| Setup slack after routing at 2,590 ps, WC / BC | at least 0 | +235.5 ps / +943.7 ps | `make pnr` |
+| Hold slack after routing, WC / BC | at least 0 | +41.6 ps / +17.4 ps | `make pnr` |
+| Setup and hold slack of the reset `rst_n` after routing, WC / BC | at least 0 | setup +295.1 / +946.6 ps, hold +348.1 / +154.8 ps | `make pnr` |
 | Router DRC violations and unrouted nets | 0 | 0 and 0 | `make pnr` |
-| Area, core utilization and cells without fill, whole block | none set | 46,078 µm², 52%, 297,111 cells | `make pnr` |
-| Layout run time, whole block, 8 threads on a shared machine | none set | 21.7 min of layout steps after synthesis | `make pnr` |
-| Routed netlist against the RTL, SRAM macros compared at their pins | equivalent | equivalent (exit 0), about 7 min | `make lec` |
+| Area, core utilization and cells without fill, whole block | none set | 46,343 µm², 53%, 299,655 cells | `make pnr` |
+| Layout run time, whole block, 8 threads on a shared machine | none set | 7.4 min of layout steps after synthesis | `make pnr` |
+| Routed netlist against the RTL, SRAM macros compared at their pins | equivalent | equivalent (exit 0), 5.1 min | `make lec` |
 | `single_sector` on the synthesized netlist, started from X | passes | passes | `make gate-level` |
 | Control outputs known once reset ends, netlist started from X | all known | all known | `make gate-level` |
 
@@ -224,7 +225,7 @@ Servo demodulator:
 | Figure | Target | Result | Make target |
 |---|---|---|---|
 | SAM at the exact bit, 2,000 wedges in SEARCH, random phase, ±1,000 ppm, random off-track within ±0.5 track, 8 samples per cell, at the SNR of biphase BER 1e-3 computed in the run (17.23 dB) | at least 99.9% | 100.00% (2,000); track, wedge and parity right in 1,920 | `make servo-target` |
-| Gate edges, events, result clock and every result field against the twin, every clock | equal | equal in all 48 lines | `make test` |
+| Gate edges, events, result clock and every result field against the twin, every clock | equal | equal in all 49 lines | `make test` |
 | Result after burst D's window | fixed | 48 clocks (RESULT_LATENCY) in every test | `make test` |
 | Normalized PES of the design against the floating-point model, 21 off-track points from -0.5 to +0.5 track | none set | within 0.011 of the model (largest: PES_N at +0.40 track, 0.8110 against 0.8000) | `make servo-pes` |
 | Setup slack at 2,590 ps, netlist with an ideal clock, per unit | at least 0 | +59.2 ps (`u_phase`, the rise lane offsets) or more | `make synth-servo` |
@@ -252,16 +253,19 @@ All blocks:
 
 ## Known issues
 
-- Netlist timing before layout misses 2,590 ps in `u_itr` by 167.0 ps, on
+- Netlist timing before layout misses 2,590 ps in `u_itr` by 179.0 ps, on
   the timing loop's integrator and its clamp, which must update in one clock.
   Two rounds of pipelining closed every other unit, and the routed block
   meets the clock at both corners, but synthesis builds the integrator's
   36-bit clamp sums as ripple carries and merged the split versions back. The
   same path measured -139.3 ps to -251.4 ps in runs whose only changes lay in
   other units. No synthesis margin is set.
-- `u_rsdec` measured -43.2 ps in one synthesis run of this RTL (a Chien
-  search path of 37 levels) and +192.1 ps in the release run of `make synth`,
-  with no change to the unit, and `u_eq` has only +38.5 ps in the release run.
+- Netlist timing before layout misses 2,590 ps in `u_eq` by 4.1 ps, on the
+  read start's fan-out from the gearbox to the tap accumulators. The unit
+  did not change since a run that gave it +38.5 ps, and the routed block
+  meets the clock. `u_rsdec` measured -43.2 ps in one earlier synthesis run
+  (a Chien search path of 37 levels) and +156.7 ps in this one, also with no
+  change to the unit.
 - A noise burst of more than about 30 EDC blocks can still slip the timing
   loop by a bit or two before it ends, because the held words still move the
   phase at a quarter of the gain. In runs of the bit-exact twin outside the
@@ -317,6 +321,13 @@ All blocks:
   `ber_point` reports missed marks but does not fail on them.
 - `qual_len_zero` tests a qualification length of 0 at a read start only.
   A back-to-back sector's acquisition with that length is not tested.
+- With `SYNC_QUAL.len` of 6 or less, a back-to-back sector can qualify and
+  match a false mark inside the word that holds the previous field's last
+  bit. Framing then starts the new field in the word that ends the old one,
+  and the new field's mask replaces the old field's last lanes, so the
+  previous sector fails. Whether later sectors of the read recover is not
+  known, because this was found by reading the RTL and is not tested. The
+  reset value of the length is 48.
 - `make ber` runs the twin's detector with fixed timing and equalizer taps,
   while `make ber-rtl` runs the design with its loops closed, so the two
   design figures measure different chains.
@@ -328,7 +339,7 @@ All blocks:
   guarantee.
 - The gate-level run uses cell models without their timing. The fake SRAM
   macros have one Liberty view, which both corners use, so their arcs at BC
-  are no fast-corner figures. Hold at BC has +20.2 ps of margin in the read
+  are no fast-corner figures. Hold at BC has +17.4 ps of margin in the read
   channel, +18.5 ps in the retry decoder and +19.7 ps in the servo
   demodulator.
 - The equivalence check pairs registers freely, not one to one, and checks
@@ -369,6 +380,11 @@ All blocks:
   two, because two 22-bit adds in one stage missed 2,590 ps by 120.7 ps in
   `make synth-servo`. The block pair is sent in its `block_done` clock so
   that GRID_LATENCY stays 24.
+- When `CTRL.enable` is cleared from the clock of a Gray field's last bit to
+  five clocks after it, the servo design drops the wedge's load of the
+  expected wedge number and `STATUS` reads 0, while the twin has made the
+  load (`STATUS` 0x00090100 in `enable_gray`). The specification does not
+  give the clock of that load, and `enable_gray` does not read `STATUS`.
 - Servo mutant M81 is waived as equivalent (a reset value that only a signal
   low after every reset reads), not proved, so the project holds two waivers
   (M19 and M81).
