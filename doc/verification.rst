@@ -248,9 +248,9 @@ cover point that no run can reach is listed in the same file, as
 ``cover:BLOCK.POINT`` with its reason. The report shows it as listed, and a
 hit on it fails the target.
 
-The figures below are from ``make coverage`` on the release 1.1 RTL, with
-170 runs (100 channel lines, 35 retry lines, 17 system lines and 18 unit
-testbench runs), every one passing. The shared ``tcr_slot_rmw`` counts with
+The figures below are from ``make coverage`` on the present RTL, with 245
+runs (107 channel lines, 37 retry lines, 19 system lines, 49 servo lines and
+33 unit testbench runs), every one passing. The shared ``tcr_slot_rmw`` counts with
 the channel, and the RS submodules that the retry decoder reuses count with
 ``tcr_rsdec``.
 
@@ -261,8 +261,8 @@ the channel, and the RS submodules that the retry decoder reuses count with
      - Lines
      - Branches
    * - tcr_itr
-     - 197 of 197 (100%)
-     - 206 of 220 (93.6%)
+     - 198 of 198 (100%)
+     - 208 of 222 (93.7%)
    * - tcr_eq
      - 108 of 113 (95.6%)
      - 100 of 102 (98.0%)
@@ -271,7 +271,7 @@ the channel, and the RS submodules that the retry decoder reuses count with
      - 102 of 102 (100%)
    * - tcr_sync
      - 48 of 48 (100%)
-     - 70 of 72 (97.2%)
+     - 71 of 72 (98.6%)
    * - tcr_moddec
      - 81 of 81 (100%)
      - 60 of 60 (100%)
@@ -285,8 +285,8 @@ the channel, and the RS submodules that the retry decoder reuses count with
      - 11 of 11 (100%)
      - 10 of 10 (100%)
    * - Channel total
-     - 760 of 766 (99.2%)
-     - 819 of 838 (97.7%)
+     - 761 of 767 (99.2%)
+     - 822 of 840 (97.9%)
    * - tcr_retry_capture
      - 20 of 20 (100%)
      - 38 of 38 (100%)
@@ -307,7 +307,7 @@ the channel, and the RS submodules that the retry decoder reuses count with
      - 58 of 58 (100%)
    * - tcr_retry_regs
      - 10 of 10 (100%)
-     - 41 of 42 (97.6%)
+     - 42 of 42 (100%)
    * - tcr_retry_top
      - no line points
      - 4 of 4 (100%)
@@ -327,9 +327,7 @@ are:
   (below);
 - the saturation of the equalizer's gain and DC accumulators and the lower
   tap limit, which eq_limits does not reach;
-- the integrator's upper clamp in tcr_itr_loop;
-- a zone error that reaches sync and framing in ACQUIRE, and a read end
-  while still in DATA (a mark on lane 7 of the read's last word);
+- the saturation of the run length in sync and framing's qualification;
 - the reliability path of a boundary distance that overflows the scale
   multiplier in tcr_det_rel;
 - the ``default`` of the zone table's operation case, which no encoding
@@ -352,7 +350,7 @@ at -O0, because its tests become one coroutine of some 85,000 lines that
 takes the compiler minutes at -Os. Its runs still take only a few seconds
 each.
 
-The figures below are from ``make coverage`` with the 48 servo lines and
+The figures below are from ``make coverage`` with the 49 servo lines and
 15 servo unit testbench runs, every one passing.
 
 .. list-table::

@@ -245,8 +245,8 @@ All blocks:
 | Figure | Target | Result | Make target |
 |---|---|---|---|
 | One-line RTL mutants, deliberate test bugs | 30 a block, at most two waived in all | channel: 28 killed, M18 proved equivalent, M19 waived; retry decoder: 29 killed, M49 proved equivalent; servo demodulator: 29 killed, M81 waived | `make mutants`, `make formal` |
-| Line coverage of the RTL, exclusions applied | at least 90% a block | channel 99.2% (760 of 766), retry decoder 100% (170 of 170), servo demodulator 99.6% (224 of 225) | `make coverage` |
-| Branch coverage of the RTL, exclusions applied | at least 90% a block | channel 97.7% (819 of 838), retry decoder 100% (314 of 314), servo demodulator 99.4% (356 of 358) | `make coverage` |
+| Line coverage of the RTL, exclusions applied | at least 90% a block | channel 99.2% (761 of 767), retry decoder 100% (170 of 170), servo demodulator 99.6% (224 of 225) | `make coverage` |
+| Branch coverage of the RTL, exclusions applied | at least 90% a block | channel 97.9% (822 of 840), retry decoder 100% (314 of 314), servo demodulator 99.4% (356 of 358) | `make coverage` |
 | Cover points of the test plan | every point hit | channel 50 of 50, retry decoder 18 of 18, servo demodulator 31 of 32 and one listed as unreachable (known issues) | `make coverage` |
 | Run time of `.ci/run` from a clean clone, 8 cores, three blocks | at most 30 min | 26 min 36 s (coverage 703 s) | `.ci/run` |
 | Formal proofs | every proof passes | 16 of 16 and the two mutant equivalences: channel 7 (six unbounded, one bounded at depth 24), retry decoder 5 (four unbounded, the rank lists bounded at depth 10), servo demodulator 4 (all unbounded: gate edges and restart low clocks, one result at RESULT_LATENCY, mode rules and lost, the last result's holding set) | `make formal` |
@@ -300,10 +300,9 @@ All blocks:
 - The EDC check misses about 4% of the detector's error events at BER 1e-3,
   for example four errors spaced three bits apart.
 - Coverage misses the saturation of the equalizer's gain and DC
-  accumulators, the integrator's upper clamp, a zone error reaching sync in
-  ACQUIRE, a read ending in DATA, and branches of `tcr_itr_loop` whose
-  statement is a `return`, on which Verilator 5.052 counts no hit
-  (`doc/verification.rst`).
+  accumulators, the saturation of the qualification run length, and branches
+  of `tcr_itr_loop` whose statement is a `return`, on which Verilator 5.052
+  counts no hit (`doc/verification.rst`).
 - Mutant M19 is waived as equivalent (an extra loop iteration that writes past
   an array's end). Yosys equivalence checking left 79 of 3,052 points
   unproven and eqy did not finish in 20 minutes.
