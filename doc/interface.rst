@@ -8,7 +8,7 @@ port. This note gives what is seen at the ports and registers, and every rule
 a testbench needs to predict them. Numbers that appear as names (``L``,
 ``SNAP_LAT``) are constants of ``tcr_pkg`` and take the values given here.
 
-This is version 1.2 of the specification. The ``ID`` register does not carry
+This is version 1.3 of the specification. The ``ID`` register does not carry
 the version.
 
 Clock and reset
@@ -896,10 +896,13 @@ Qualification
    that breaks the rule sets the run to 0, and so does every bit of a word
    that is not ready (t_{k-2} is still the bit's own tentative decision). With
    a length of 0 the first ACQUIRE bit that lies in a ready word qualifies,
-   whatever its tentative decision. ACQUIRE lasts
-   at most ``SYNC_ACQ_LIMIT`` bits counted from its first bit (bit 0 of the
-   read, or k_last + 1 back-to-back), words not ready included, and a
-   qualification on the limit's last bit counts. If the preamble is not
+   whatever its tentative decision. For a back-to-back sector the bits
+   after k_last in the word that holds k_last count as bits of a word that
+   is not ready, because a word frames bits of one field only. So q lies in
+   a ready word after w_s, and no mark ends in the word that holds k_last.
+   ACQUIRE lasts at most ``SYNC_ACQ_LIMIT`` bits counted from its first bit
+   (bit 0 of the read, or k_last + 1 back-to-back), words not ready included,
+   and a qualification on the limit's last bit counts. If the preamble is not
    qualified by then, the sector times out. A limit of 0 acts as 1.
 
 Search
@@ -943,9 +946,10 @@ SEARCH gives no event.
 Each of ``evt_sync_found``, ``evt_sync_timeout``, ``evt_sector_end`` and
 ``evt_abort`` comes once, in the order of the bits that cause it, within 32
 cycles after the last-tap cycle of that bit (the mark's last bit, the bit at
-which the limit or window runs out, the field's last bit). ``evt_abort``
-comes within 32 cycles after the gate's fall f, and in the cycle of its
-sector's ``evt_sync_found`` at the earliest.
+which the limit or window runs out, the field's last bit). Events whose
+bits lie in one word come in the same cycle. ``evt_abort`` comes within 32
+cycles after the gate's fall f, and in the cycle of its sector's
+``evt_sync_found`` at the earliest.
 
 Modulation decoder
 ------------------

@@ -302,7 +302,10 @@ module tcr_sync
       p2_ready,
       cfg.qual_len
   );
-  assign acq_field_end = acquire_step(field_end_q, '0, acq_limit, p2_rule, p2_ready, cfg.qual_len);
+  // The word that ends a field carries that field's mask and flags, so the
+  // lanes after the field are taken as not ready. No preamble qualifies and
+  // no mark is found there, and only the acquisition limit counts down.
+  assign acq_field_end = acquire_step(field_end_q, '0, acq_limit, p2_rule, 1'b0, cfg.qual_len);
 
   // Entry 0 goes on with the window left, the others begin after a
   // qualification in this word.

@@ -105,6 +105,14 @@ module tcr_sync_chk
       found |-> state_q == SYNC_SEARCH || qualified)
   else $error("mark found outside SEARCH");
 
+  a_nothing_at_field_end :
+  assert property (@(posedge clk) disable iff (!rst_n) qualified || found |-> state_q != SYNC_DATA)
+  else $error("preamble qualified or mark found in the word that ends a field");
+
+  a_one_field_per_word :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !(out_first && out_last))
+  else $error("one word starts a field and ends another");
+
   a_one_found_per_sector :
   assert property (@(posedge clk) disable iff (!rst_n) evt_found |-> !in_sector_q)
   else $error("second mark found in one sector");

@@ -142,6 +142,10 @@ void twin_sync_word(twin_read_t *read, int64_t word, int ready)
             break;
         case SYNC_DATA:
             data_bit(read, bit);
+            /* The rest of the word that ends a field counts as not ready, so
+               that no word frames two fields. */
+            if (sync->state == SYNC_ACQUIRE)
+                ready = 0;
             lane++;
             break;
         default:
