@@ -563,6 +563,23 @@ Tests
        c(k_last) + 8, so a snapshot request after the fall would give a zone
        error. ``EQ_GAIN``, ``EQ_DC``, every ``EQ_TAP`` and ``LOOP_FREQ`` must
        equal the twin's after each read. A clean read follows.
+   * - mark_at_field_end
+     - Zone 0 with the loop off at ω = 2^24 + 1 and φ_0 = 0, and
+       ``SYNC_QUAL.len`` 0. A lead-in of 102 bits puts D on 638 and k_last
+       on 44,712, lane 0 of its word. The gap is a run of the field's last
+       level followed by the 2T pattern, which runs on into the next 512-bit
+       preamble. Three reads take their data seeds from a generated case
+       file, chosen so that the field's last bits lie within distance 2 of a
+       mark form whose rest the gap holds, and a search from k_last + 1 would
+       take k_last + 5, + 6 and + 7. The test checks this on the written
+       track. The first sector carries 19 symbol errors per interleave, none
+       in its last EDC block. The rest of the word of k_last counts as not
+       ready, so the next sector qualifies in word w_s + 48 and its mark,
+       about 600 bits after k_last, lies in the reset window, where a search
+       from k_last + 1 would time out first. Each read gives two marks, two
+       sector ends and no timeout, ``SYNC_POS`` reads the second sector's D,
+       and both sectors are delivered with the written data, the first with
+       ``sts_corrected`` 76, no erasures and ``sts_fail`` clear.
 
 The fail and erase tests read their sectors under one gate with ready high.
 Every sector must start exactly at c(k_last) + L with ``sts_fail`` as the

@@ -68,6 +68,7 @@
         "rise_after_qualification": return 150_000;
         "zone_error_after_pulse": return 30_000;
         "abort_before_field_end": return 70_000;
+        "mark_at_field_end": return 50_000;
         default: return 20_000;
       endcase
     endfunction
@@ -2925,6 +2926,7 @@
         "rise_after_qualification": test_rise_after_qualification();
         "zone_error_after_pulse": test_zone_error_after_pulse();
         "abort_before_field_end": test_abort_before_field_end();
+        "mark_at_field_end": test_mark_at_field_end();
         default: $fatal(1, "unknown test %s", test_name);
       endcase
     endtask
@@ -3890,4 +3892,141 @@
       clean_read();
       drain();
       expect_delivered(1);
+    endtask
+
+    // MARK AT A FIELD'S END
+    // Zone 0 reads with the loop off at ω = 2^24 + 1 and φ_0 = 0, and
+    // SYNC_QUAL.len 0, so a read with a lead-in of 102 bits puts D on 638 and
+    // k_last on 44,712 (lane 0 of its word). The gap is a run of the field's
+    // last level followed by the 2T pattern, which runs on into the next
+    // preamble. The case file gives each read a data seed whose field ends
+    // within distance 2 of the start of a mark form, the gap holding the rest
+    // of it, so that a search from k_last + 1 would take k_last + 5, + 6 or
+    // + 7. The rest of that word counts as not ready, so the next sector
+    // qualifies on the first bit of word w_s + 48 and its own mark, 600 bits
+    // or so after k_last, lies inside the reset window. A search from
+    // k_last + 1 would time out before it.
+    localparam int FIELD_END_LEAD_IN = 102;
+    localparam int FIELD_END_TWO_T = 576;  // 64 gap bits and a 512-bit preamble
+    localparam longint FIELD_END_FIRST_BIT = 638;
+    localparam longint FIELD_END_LAST_BIT = 44_712;
+    localparam int FIELD_END_ERRORS = 19;  // per interleave
+
+    typedef struct {
+      int lane;  // e - k_last of the mark form
+      int seed;
+      int run;
+      string form;
+      int distance;
+    } field_end_read_t;
+
+    task automatic load_field_end_case(output int symbols[$], output int values[$], output field_end_read_t reads[$]);
+      string path = {case_dir, "/field_end_marks.txt"};
+      string line;
+      int file = $fopen(path, "r");
+      if (file == 0) $fatal(1, "cannot open %s", path);
+      while ($fgets(line, file) > 0) begin
+        int symbol;
+        int value;
+        field_end_read_t entry;
+        if ($sscanf(line, "error %d %d", symbol, value) == 2) begin
+          symbols.push_back(symbol);
+          values.push_back(value);
+        end else if ($sscanf(line, "read %d %d %d %s %d", entry.lane, entry.seed, entry.run, entry.form,
+                             entry.distance) == 5)
+          reads.push_back(entry);
+      end
+      $fclose(file);
+    endtask
+
+    // End bit that a search of lanes 2 to 7 of k_last's word would take on
+    // the written track: smallest distance, then earliest.
+    function automatic int field_end_best_lane(longint last_track, output int distance);
+      int lane = -1;
+      distance = MARK_ERRORS_FOUND + 1;
+      for (int l = 2; l <= 7; l++) begin
+        int d = written_mark_distance(last_track + longint'(l));
+        if (d < distance) begin
+          distance = d;
+          lane = l;
+        end
+      end
+      return lane;
+    endfunction
+
+    task automatic test_mark_at_field_end();
+      zone_image_t image = with_phase(case_d20, 0);
+      int symbols[$];
+      int values[$];
+      field_end_read_t reads[$];
+      int first_delivered;
+      bring_up();
+      image[FLD_KP_ACQ+:FLD_LOOP_SHIFT_W] = '0;
+      image[FLD_OMEGA+:FLD_OMEGA_W] = FLD_OMEGA_W'(ABORT_READ_OMEGA);
+      set_zone(0, image);
+      reg_write(REG_SYNC_QUAL, 32'h0);
+      load_field_end_case(symbols, values, reads);
+      if (symbols.size() != INTERLEAVES * FIELD_END_ERRORS || reads.size() != 3)
+        $fatal(1, "field end case: %0d symbol errors and %0d reads", symbols.size(), reads.size());
+      first_delivered = delivered.size();
+
+      foreach (reads[r]) begin
+        int seq;
+        int lane;
+        int distance;
+        int twin_found = tcr_twin_event_count(EV_SYNC_FOUND);
+        int twin_timeouts = tcr_twin_event_count(EV_SYNC_TIMEOUT);
+        longint last_bit;
+        longint next_mark_end;
+        step = $sformatf("%s form at k_last + %0d, seed %0d", reads[r].form, reads[r].lane, reads[r].seed);
+        mark_start();
+
+        // LAYOUT
+        laid.delete();
+        void'(tcr_chan_add_gap(400));
+        laid.push_back(tcr_chan_add_sector(512, reads[r].seed));
+        foreach (symbols[e]) tcr_chan_corrupt_symbol(laid[0], symbols[e], values[e]);
+        void'(tcr_chan_add_run(reads[r].run));
+        laid.push_back(tcr_chan_add_sector(FIELD_END_TWO_T, rng.data_seed()));
+        void'(tcr_chan_add_gap(3000));
+        lane = field_end_best_lane(tcr_chan_sector_bit(laid[0], 3), distance);
+        if (lane != reads[r].lane || distance != reads[r].distance)
+          fail($sformatf("%s: written track gives lane %0d at distance %0d", step, lane, distance));
+
+        begin_read_at_lead(laid[0], 0, lead_for(FIELD_END_LEAD_IN, 0));
+        last_bit = read_bit(current_read, tcr_chan_sector_bit(laid[0], 3), 0);
+        next_mark_end = read_bit(current_read, tcr_chan_sector_bit(laid[1], 2), 0) - 1;
+        if (last_bit != FIELD_END_LAST_BIT) fail($sformatf("%s: read geometry puts k_last on %0d", step, last_bit));
+        if (next_mark_end <= last_bit + 1 + longint'(SYNC_WINDOW_RESET))
+          fail($sformatf("%s: next mark ends on %0d, inside a window from k_last + 1", step, next_mark_end));
+        seq = seq_now();
+        expect_sector(laid[0], seq);
+        expect_sector(laid[1], seq + 1);
+        end_read_after(laid[1]);
+        tick(16);
+
+        expect_events(EV_SYNC_FOUND, 2);
+        expect_events(EV_SECTOR_END, 2);
+        expect_events(EV_SYNC_TIMEOUT, 0);
+        expect_events(EV_ABORT, 0);
+        if (tcr_twin_event_count(EV_SYNC_FOUND) - twin_found != 2 ||
+            tcr_twin_event_count(EV_SYNC_TIMEOUT) != twin_timeouts)
+          fail($sformatf("%s: twin gave %0d marks and %0d timeouts, expected 2 and 0", step,
+                         tcr_twin_event_count(EV_SYNC_FOUND) - twin_found,
+                         tcr_twin_event_count(EV_SYNC_TIMEOUT) - twin_timeouts));
+        reg_check(REG_SYNC_POS, 32'(next_mark_end + 1), {"SYNC_POS, ", step});
+      end
+
+      drain();
+      if (delivered.size() - first_delivered != 2 * reads.size())
+        fail($sformatf("%0d sectors delivered, expected %0d", delivered.size() - first_delivered, 2 * reads.size()));
+      for (int d = first_delivered; d < delivered.size(); d++) begin
+        int corrected = (d - first_delivered) % 2 == 0 ? INTERLEAVES * FIELD_END_ERRORS : 0;
+        if (delivered[d].fail || delivered[d].corrected != corrected || delivered[d].erasures != 0)
+          fail($sformatf("seq %0d: sts_fail %0d, sts_corrected %0d, sts_erasures %0d, expected 0, %0d, 0",
+                         delivered[d].seq, delivered[d].fail, delivered[d].corrected, delivered[d].erasures,
+                         corrected));
+      end
+      reg_write(REG_SYNC_QUAL, SYNC_QUAL_RESET);
+      set_zone(0, with_phase(case_d20, phase_q));
     endtask

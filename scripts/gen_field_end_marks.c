@@ -1,0 +1,167 @@
+#include <stdint.h>
+#include <stdio.h>
+
+#include "tcr_chan_track.h"
+#include "tcr_model.h"
+#include "tcr_twin_units.h"
+
+#define INTERLEAVES 4
+#define ERRORS_PER_INTERLEAVE 19
+#define LAST_INDEX 855 /* block 214 holds indices 856 to 859 */
+#define PREAMBLE_BITS 512
+#define RUN_MAX 3
+#define FIRST_LANE 5
+#define LANES 3
+#define SEED_LIMIT 200000
+#define TWO_T_PROBE 8 /* gap bits looked at */
+
+enum { FORM_NRZI, FORM_NRZ, FORM_INVERTED, FORMS };
+static const char *form_name[FORMS] = {"nrzi", "nrz", "inverted"};
+
+typedef struct {
+    int p;
+    int value;
+} symbol_error_t;
+
+static symbol_error_t errors[INTERLEAVES * ERRORS_PER_INTERLEAVE];
+
+static uint64_t next_random(uint64_t *state)
+{
+    uint64_t z = (*state += 0x9E3779B97F4A7C15ull);
+    z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
+    z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
+    return z ^ (z >> 31);
+}
+
+/* Distinct indices per interleave, none in the last EDC block. */
+static void draw_errors(void)
+{
+    uint64_t state = 0x6669656C64ull;
+    int n = 0;
+
+    for (int i = 0; i < INTERLEAVES; i++) {
+        unsigned char used[LAST_INDEX + 1] = {0};
+        for (int e = 0; e < ERRORS_PER_INTERLEAVE; e++) {
+            int j;
+            do
+                j = (int)(next_random(&state) % (LAST_INDEX + 1));
+            while (used[j]);
+            used[j] = 1;
+            errors[n].p = INTERLEAVES * j + i;
+            errors[n].value = 1 + (int)(next_random(&state) % 1023);
+            n++;
+        }
+    }
+}
+
+static uint32_t mark_levels(void)
+{
+    uint32_t levels = 0;
+    int level = 0;
+    for (int j = 23; j >= 0; j--) {
+        level ^= (TWIN_SYNC_MARK >> j) & 1;
+        levels = (levels << 1) | (uint32_t)level;
+    }
+    return levels;
+}
+
+/* Errors of one form over the 24 bits ending at e, and those among its
+   last tail bits. */
+static void form_errors(const unsigned char *level, int e, int tail, int *total, int *in_tail)
+{
+    uint32_t nrzi = 0;
+    uint32_t levels = 0;
+    uint32_t tail_mask = (1u << tail) - 1;
+    uint32_t form[FORMS];
+
+    for (int k = e - 23; k <= e; k++) {
+        nrzi = (nrzi << 1) | (uint32_t)(level[k] ^ level[k - 1]);
+        levels = (levels << 1) | level[k];
+    }
+    form[FORM_NRZI] = nrzi ^ TWIN_SYNC_MARK;
+    form[FORM_NRZ] = levels ^ mark_levels();
+    form[FORM_INVERTED] = levels ^ ~mark_levels();
+    for (int f = 0; f < FORMS; f++) {
+        total[f] = __builtin_popcount(form[f] & 0xFFFFFFu);
+        in_tail[f] = __builtin_popcount(form[f] & tail_mask);
+    }
+}
+
+int main(void)
+{
+    int found_seed[LANES];
+    int found_run[LANES];
+    int found_form[LANES];
+    int found_distance[LANES];
+    int left = LANES;
+
+    draw_errors();
+    for (int l = 0; l < LANES; l++)
+        found_seed[l] = -1;
+
+    for (int seed = 1; seed < SEED_LIMIT && left > 0; seed++) {
+        unsigned char level[40];
+        long long last;
+        int sector;
+
+        tcr_chan_reset(1);
+        tcr_chan_add_gap(64);
+        sector = tcr_chan_add_sector(PREAMBLE_BITS, seed);
+        for (size_t n = 0; n < sizeof errors / sizeof errors[0]; n++)
+            tcr_chan_corrupt_symbol(sector, errors[n].p, errors[n].value);
+        last = tcr_chan_sector_bit(sector, 3);
+
+        /* level[31] is k_last */
+        for (int i = 0; i < 32; i++)
+            level[i] = (unsigned char)tcr_chan_track_level(last - 31 + i);
+
+        for (int run = 0; run <= RUN_MAX; run++) {
+            int best_lane = -1;
+            int best_distance = TWIN_SYNC_MAX_ERR + 1;
+            int best_form = -1;
+            int tail_clean = 0;
+
+            /* gap of run bits at the field's last level, then 2T from a 1 */
+            for (int i = 0; i < TWO_T_PROBE; i++)
+                level[32 + i] = i < run ? level[31] : (unsigned char)(((i - run) & 3) < 2);
+
+            /* search from q = k_last + 1, as if the word's bits were ready */
+            for (int lane = 2; lane <= 7; lane++) {
+                int total[FORMS];
+                int in_tail[FORMS];
+                form_errors(level, 31 + lane, lane, total, in_tail);
+                for (int f = 0; f < FORMS; f++) {
+                    if (total[f] < best_distance) {
+                        best_distance = total[f];
+                        best_lane = lane;
+                        best_form = f;
+                        tail_clean = in_tail[f] == 0;
+                    }
+                }
+            }
+
+            if (best_lane < FIRST_LANE || !tail_clean || found_seed[best_lane - FIRST_LANE] >= 0)
+                continue;
+            found_seed[best_lane - FIRST_LANE] = seed;
+            found_run[best_lane - FIRST_LANE] = run;
+            found_form[best_lane - FIRST_LANE] = best_form;
+            found_distance[best_lane - FIRST_LANE] = best_distance;
+            left--;
+            break;
+        }
+    }
+    if (left > 0) {
+        fprintf(stderr, "gen_field_end_marks: %d lanes without a seed below %d\n", left, SEED_LIMIT);
+        return 1;
+    }
+
+    printf("// Generated by scripts/gen_field_end_marks.c (make field-end-marks); do not edit.\n");
+    printf("// error <disk symbol> <value XORed onto it>, the same in every read\n");
+    for (size_t n = 0; n < sizeof errors / sizeof errors[0]; n++)
+        printf("error %d %d\n", errors[n].p, errors[n].value);
+    printf("// read <e - k_last> <data seed> <run bits ahead of the 2T gap> <mark form> <distance>\n");
+    for (int l = 0; l < LANES; l++)
+        printf("read %d %d %d %s %d\n", FIRST_LANE + l, found_seed[l], found_run[l], form_name[found_form[l]],
+               found_distance[l]);
+    return 0;
+}
