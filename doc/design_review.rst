@@ -5,7 +5,8 @@ The plan was reviewed before any RTL by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 faults they could show. A second reading of the plan and the requirements
 added the S cases, the review of the sync mark change the SY cases, and the
-review of the timing loop hold the TL cases. Each
+review of the timing loop hold the TL cases, and the review of the
+back-to-back qualification change the BQ cases. Each
 fix below is part of the architecture and of doc/interface.rst. The last
 column names the top-level test (``+TEST=`` name in dv/tests.list) or run that
 covers the case, or says plainly that nothing covers it yet.
@@ -248,6 +249,56 @@ covers the case, or says plainly that nothing covers it yet.
        and the design's BER is judged against target 3 and the spread of its
        error count
      - ``make sync-target``, ``make ber-rtl``
+   * - BQ1
+     - With ``SYNC_QUAL.len`` of 6 or less a back-to-back sector qualified in
+       the word that holds k_last and matched a mark made of the field's last
+       bits and the gap's first bits there. The new field started in the word
+       that ends the old one, whose last lanes were lost, so a sector within
+       2e + s ≤ 40 failed with 16 erasures
+     - high
+     - The bits after k_last in its word count as not ready, so q lies in a
+       ready word after w_s and no word frames two fields. The first draft
+       refused only the mark there and claimed the earliest match in the first
+       ready word after w_s, which is false because not-ready bits decide 0
+     - ``mark_at_field_end`` (marks ending on lanes 5, 6 and 7 after k_last),
+       ``a_nothing_at_field_end`` and ``a_one_field_per_word`` in every test
+   * - BQ2
+     - Refusing only the mark left q in the word that holds k_last. With
+       length 0 and a window of 400 bits, a sector whose k_last lies on lane 3
+       timed out at k_last + 401, while on lane 7 q fell after w_s and the
+       mark at k_last + 600 was found, so the outcome hung on the lane
+     - medium
+     - Fixed by the BQ1 rule, which places q after w_s on every lane
+     - ``mark_at_field_end``
+   * - BQ3
+     - With the gate falling in c(k_last) + 2, a back-to-back acquisition
+       limit of a few bits runs out at an emitted bit. Timeout then predicts
+       ``evt_sync_timeout``, while Sector start and zone snapshot and Sector
+       end and abort predict no event
+     - medium
+     - None in this version, listed in the README
+     - Not covered
+   * - BQ4
+     - A zone error at a back-to-back start and a timeout of the same sector
+       (window 1, or a window running out in the not-ready words after the
+       error) have no stated outcome, order or count
+     - medium
+     - None in this version, listed in the README
+     - Not covered
+   * - BQ5
+     - Events caused by bits of one word (a sector end and a timeout, a mark
+       and an abort) had no stated same-cycle order
+     - low
+     - Events whose bits lie in one word come in the same cycle
+     - ``mark_in_last_word`` (mark and abort). A sector end with a timeout in
+       one word is not tested
+   * - BQ6
+     - No shortest preamble is given for back-to-back sectors. With a 64-bit
+       gap and the default length of 48, a preamble under about 375 bits
+       cannot qualify in ready words and always times out
+     - low
+     - None in this version, listed in the README
+     - Not covered
 
 Retry decoder
 -------------
