@@ -13,7 +13,7 @@ ADC samples and drives the servo gate. Each block has its own top, file list
 and register port.
 
 The last release is 1.2, and the read channel's RTL has changed since. The
-read channel implements version 1.2 of the interface specification, the
+read channel implements version 1.3 of the interface specification, the
 retry decoder version 1.0 of its own specification and the servo demodulator
 version 1.1 of its own.
 
@@ -187,16 +187,16 @@ Read channel:
 | SNR at BER 1e-3 of the design against the floating-point model, 1,057,800 data bits a point, twin equal in every decision | within 0.2 dB | 24.14 dB against 24.21 dB | `make ber-rtl` |
 | SNR at BER 1e-3 of the bit-exact model chain against the floating-point model | within 0.2 dB | 24.11 dB against 24.21 dB | `make ber` |
 | Eight back-to-back sectors with 64-bit gaps, errors and erasures | full rate | 8 of 8 delivered, each first beat at L, no overrun | `make test` (`full_rate_b2b`) |
-| Setup slack at 2,590 ps, netlist with an ideal clock, before layout repair | at least 0 | -179.0 ps in `u_itr` (loop integrator, 50 levels, and the NCO's first position at -51.4 ps) and -4.1 ps in `u_eq` (the read start's fan-out to the tap accumulators), missed; every other unit +121.4 ps (`u_det`) or more | `make synth` |
-| Setup slack by the synthesis tool's layout estimate | at least 0 | +7 ps | `make synth` |
-| Cells, registers and area of the full design, macros as black boxes | none set | 278,416 cells, 37,733 registers, 43,970 µm² | `make synth` |
-| Setup slack after routing at 2,590 ps, WC / BC | at least 0 | +235.5 ps / +943.7 ps | `make pnr` |
-| Hold slack after routing, WC / BC | at least 0 | +41.6 ps / +17.4 ps | `make pnr` |
-| Setup and hold slack of the reset `rst_n` after routing, WC / BC | at least 0 | setup +295.1 / +946.6 ps, hold +348.1 / +154.8 ps | `make pnr` |
+| Setup slack at 2,590 ps, netlist with an ideal clock, before layout repair | at least 0 | -182.5 ps in `u_itr` (loop integrator, 54 levels, and the NCO's first position at -6.5 ps) and -12.9 ps in `u_rsdec` (the Chien search, 24 levels), missed; every other unit +44.4 ps (`u_eq`) or more | `make synth` |
+| Setup slack by the synthesis tool's layout estimate | at least 0 | +3 ps | `make synth` |
+| Cells, registers and area of the full design, macros as black boxes | none set | 278,228 cells, 37,725 registers, 43,937 µm² | `make synth` |
+| Setup slack after routing at 2,590 ps, WC / BC | at least 0 | +230.3 ps / +936.6 ps | `make pnr` |
+| Hold slack after routing, WC / BC | at least 0 | +44.1 ps / +16.9 ps | `make pnr` |
+| Setup and hold slack of the reset `rst_n` after routing, WC / BC | at least 0 | setup +301.7 / +936.6 ps, hold +247.6 / +121.5 ps | `make pnr` |
 | Router DRC violations and unrouted nets | 0 | 0 and 0 | `make pnr` |
-| Area, core utilization and cells without fill, whole block | none set | 46,343 µm², 53%, 299,655 cells | `make pnr` |
-| Layout run time, whole block, 8 threads on a shared machine | none set | 7.4 min of layout steps after synthesis | `make pnr` |
-| Routed netlist against the RTL, SRAM macros compared at their pins | equivalent | equivalent (exit 0), 5.1 min | `make lec` |
+| Area, core utilization and cells without fill, whole block | none set | 46,331 µm², 53%, 299,796 cells | `make pnr` |
+| Layout run time, whole block, 8 threads on a shared machine | none set | 8.7 min of layout steps after synthesis | `make pnr` |
+| Routed netlist against the RTL, SRAM macros compared at their pins | equivalent | equivalent (exit 0), 3.5 min | `make lec` |
 | `single_sector` on the synthesized netlist, started from X | passes | passes | `make gate-level` |
 | Control outputs known once reset ends, netlist started from X | all known | all known | `make gate-level` |
 
@@ -253,19 +253,18 @@ All blocks:
 
 ## Known issues
 
-- Netlist timing before layout misses 2,590 ps in `u_itr` by 179.0 ps, on
+- Netlist timing before layout misses 2,590 ps in `u_itr` by 182.5 ps, on
   the timing loop's integrator and its clamp, which must update in one clock.
-  Two rounds of pipelining closed every other unit, and the routed block
-  meets the clock at both corners, but synthesis builds the integrator's
+  Two rounds of pipelining were made on it, and the routed block meets the
+  clock at both corners, but synthesis builds the integrator's
   36-bit clamp sums as ripple carries and merged the split versions back. The
   same path measured -139.3 ps to -251.4 ps in runs whose only changes lay in
   other units. No synthesis margin is set.
-- Netlist timing before layout misses 2,590 ps in `u_eq` by 4.1 ps, on the
-  read start's fan-out from the gearbox to the tap accumulators. The unit
-  did not change since a run that gave it +38.5 ps, and the routed block
-  meets the clock. `u_rsdec` measured -43.2 ps in one earlier synthesis run
-  (a Chien search path of 37 levels) and +156.7 ps in this one, also with no
-  change to the unit.
+- Netlist timing before layout misses 2,590 ps in `u_rsdec` by 12.9 ps, on
+  a Chien search path of 24 levels, and the routed block meets the clock.
+  The unit did not change since runs that gave it -43.2 ps and +156.7 ps.
+  `u_eq`, also unchanged, measured -4.1 ps in the run before this one and
+  +44.4 ps in this one.
 - A noise burst of more than about 30 EDC blocks can still slip the timing
   loop by a bit or two before it ends, because the held words still move the
   phase at a quarter of the gain. In runs of the bit-exact twin outside the
@@ -318,15 +317,26 @@ All blocks:
 - `sync_replay` and `sync_preambles` read at typed SNRs (24.06 and 24.21 dB),
   because the testbench cannot measure the SNR of BER 1e-3 itself.
   `ber_point` reports missed marks but does not fail on them.
-- `qual_len_zero` tests a qualification length of 0 at a read start only.
-  A back-to-back sector's acquisition with that length is not tested.
-- With `SYNC_QUAL.len` of 6 or less, a back-to-back sector can qualify and
-  match a false mark inside the word that holds the previous field's last
-  bit. Framing then starts the new field in the word that ends the old one,
-  and the new field's mask replaces the old field's last lanes, so the
-  previous sector fails. Whether later sectors of the read recover is not
-  known, because this was found by reading the RTL and is not tested. The
-  reset value of the length is 48.
+- The interface specification contradicts itself where the gate falls just
+  after a back-to-back sector's k_last and an acquisition limit of a few
+  bits then runs out at an emitted bit. Timeout gives `evt_sync_timeout`,
+  while Sector start and zone snapshot and Sector end and abort give no
+  event (design review BQ3, not tested).
+- The specification gives no outcome, order or count for a zone error at a
+  back-to-back start together with a timeout of the same sector (design
+  review BQ4, not tested).
+- No shortest preamble is specified for back-to-back sectors. With a 64-bit
+  gap and the default `SYNC_QUAL.len` of 48, a preamble under about 375
+  bits cannot qualify in ready words and always times out (design review
+  BQ6).
+- A sector whose 2T detection comes only at w_s − 1, in its last data
+  words, hands that detection to the next back-to-back sector. The
+  equalizer's detection flag is set one cycle after the new sector start
+  clears it, so the new sector's gain, DC and LMS loops run before its own
+  detection, against 2T detection and Adaptive loops in the interface
+  specification. The timing unit's acquisition can likewise take the old
+  sector's jump. This was found by reading the RTL, is not tested, and
+  needs a sector that no preamble detects before its last words.
 - `make ber` runs the twin's detector with fixed timing and equalizer taps,
   while `make ber-rtl` runs the design with its loops closed, so the two
   design figures measure different chains.
@@ -338,7 +348,7 @@ All blocks:
   guarantee.
 - The gate-level run uses cell models without their timing. The fake SRAM
   macros have one Liberty view, which both corners use, so their arcs at BC
-  are no fast-corner figures. Hold at BC has +17.4 ps of margin in the read
+  are no fast-corner figures. Hold at BC has +16.9 ps of margin in the read
   channel, +18.5 ps in the retry decoder and +19.7 ps in the servo
   demodulator.
 - The equivalence check pairs registers freely, not one to one, and checks
