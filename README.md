@@ -255,8 +255,7 @@ All blocks:
 
 - Netlist timing before layout misses 2,590 ps in `u_itr` by 182.5 ps, on
   the timing loop's integrator and its clamp, which must update in one clock.
-  Two rounds of pipelining were made on it, and the routed block meets the
-  clock at both corners, but synthesis builds the integrator's
+  The routed block meets the clock at both corners, but synthesis builds the integrator's
   36-bit clamp sums as ripple carries and merged the split versions back. The
   same path measured -139.3 ps to -251.4 ps in runs whose only changes lay in
   other units. No synthesis margin is set.
