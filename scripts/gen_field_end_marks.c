@@ -54,17 +54,6 @@ static void draw_errors(void)
     }
 }
 
-static uint32_t mark_levels(void)
-{
-    uint32_t levels = 0;
-    int level = 0;
-    for (int j = 23; j >= 0; j--) {
-        level ^= (TWIN_SYNC_MARK >> j) & 1;
-        levels = (levels << 1) | (uint32_t)level;
-    }
-    return levels;
-}
-
 /* Errors of one form over the 24 bits ending at e, and those among its
    last tail bits. */
 static void form_errors(const unsigned char *level, int e, int tail, int *total, int *in_tail)
@@ -79,8 +68,8 @@ static void form_errors(const unsigned char *level, int e, int tail, int *total,
         levels = (levels << 1) | level[k];
     }
     form[FORM_NRZI] = nrzi ^ TWIN_SYNC_MARK;
-    form[FORM_NRZ] = levels ^ mark_levels();
-    form[FORM_INVERTED] = levels ^ ~mark_levels();
+    form[FORM_NRZ] = levels ^ twin_sync_mark_levels();
+    form[FORM_INVERTED] = levels ^ ~twin_sync_mark_levels();
     for (int f = 0; f < FORMS; f++) {
         total[f] = __builtin_popcount(form[f] & 0xFFFFFFu);
         in_tail[f] = __builtin_popcount(form[f] & tail_mask);

@@ -31,7 +31,7 @@ static void acquire_bit(twin_read_t *read, int64_t bit, int ready)
 
 /* MARK SEARCH */
 /* NRZ levels of the mark after a level of 0; the complement is the other polarity. */
-static uint32_t mark_levels(void)
+uint32_t twin_sync_mark_levels(void)
 {
     uint32_t levels = 0;
     int level = 0;
@@ -45,7 +45,7 @@ static uint32_t mark_levels(void)
 /* The smaller of the NRZI distance and the NRZ distance to either polarity. */
 int twin_sync_distance(uint32_t nrzi, uint32_t levels)
 {
-    uint32_t mark = mark_levels();
+    uint32_t mark = twin_sync_mark_levels();
     int best = __builtin_popcount((nrzi ^ TWIN_SYNC_MARK) & MARK_MASK);
     int plain = __builtin_popcount((levels ^ mark) & MARK_MASK);
     int inverted = __builtin_popcount((levels ^ ~mark) & MARK_MASK);

@@ -265,6 +265,7 @@ int twin_eq_dc(const twin_read_t *read);
 void twin_sync_word(twin_read_t *read, int64_t word, int ready);
 
 /* Mark distance of the 24 decisions ending at a bit, latest in bit 0. */
+uint32_t twin_sync_mark_levels(void);
 int twin_sync_distance(uint32_t nrzi, uint32_t levels);
 
 /* Hooks from framing into the sector bookkeeping. */
