@@ -110,6 +110,7 @@ module tcr_eq_adapt
   end
 
   // SECTOR MARKS
+  logic [WORD_IDX_W-1:0] sector_word_q;
   logic                  detected_q;
   logic [WORD_IDX_W-1:0] detect_word_q;
   logic [WORD_IDX_W-1:0] change_word_q;
@@ -148,6 +149,7 @@ module tcr_eq_adapt
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      sector_word_q  <= '0;
       detected_q     <= 1'b0;
       detect_word_q  <= '0;
       change_word_q  <= '0;
@@ -161,9 +163,14 @@ module tcr_eq_adapt
       ted.track_set  <= 1'b0;
     end else begin
       ted.track_set <= qualified;
+
+      // A detection in the previous sector's last word can arrive a cycle
+      // after this sector's start word, so it is taken only if its word lies
+      // in this sector.
       if (in_valid && in_sector_start) begin
-        detected_q <= 1'b0;
-      end else if (ted.detect) begin
+        sector_word_q <= in_index;
+        detected_q    <= 1'b0;
+      end else if (ted.detect && ted.detect_word >= sector_word_q) begin
         detected_q    <= 1'b1;
         detect_word_q <= ted.detect_word;
       end

@@ -80,6 +80,8 @@ module tcr_itr
   logic                                            track_known_q;
   logic        [     WORD_IDX_W-1:0]               track_word_q;
   logic                                            track_pass;
+  logic        [     WORD_IDX_W-1:0]               sector_first_q;
+  logic                                            jump_owned_q;
   logic        [  ACQ_START_LAG-1:0]               end_line_q;
   logic                                            acq_started_q;
   logic                                            first_sector_q;
@@ -95,6 +97,7 @@ module tcr_itr
   logic        [     WORD_IDX_W-1:0]               detect_word;
   logic                                            jump_valid;
   logic        [        OMEGA_W-1:0]               jump;
+  logic                                            jump_taken;
   logic                                            jump_end;
   logic        [PATTERN_PHASE_W-1:0]               pattern;
 
@@ -227,6 +230,12 @@ module tcr_itr
   // acquisition window already closes on the same test in that cycle. The
   // boundary passes a group or two before the gearbox plans the sector's first
   // word, so it keeps a pending flag apart from sector_pending_q.
+  //
+  // A jump detected in the previous sector's last words can end after the
+  // boundary, and must then start no acquisition. Its flag is set from its
+  // own detection word when the loop takes it, three cycles after the
+  // detection and before the next one, and a boundary clears the flag and
+  // the end line.
   assign boundary_pass = boundary_pending_q && group_first_q >= {sector_word_q, LANE_W'(0)};
   assign track_pass = track_known_q && group_first_q >= {track_word_q, LANE_W'(0)};
   assign acq_enable = acq_started_q && !track_pass && !boundary_pass;
@@ -259,11 +268,23 @@ module tcr_itr
       boundary_pending_q <= 1'b0;
       track_known_q      <= 1'b0;
       track_word_q       <= '0;
+      sector_first_q     <= '0;
+      jump_owned_q       <= 1'b0;
       end_line_q         <= '0;
       acq_started_q      <= 1'b0;
       first_sector_q     <= 1'b1;
     end else begin
-      end_line_q <= {end_line_q[ACQ_START_LAG-2:0], jump_end};
+      if (boundary_pass) begin
+        sector_first_q <= sector_word_q;
+        jump_owned_q   <= 1'b0;
+        end_line_q     <= '0;
+      end else begin
+        if (jump_taken) begin
+          jump_owned_q <= detect_word >= sector_first_q;
+        end
+        end_line_q <= {end_line_q[ACQ_START_LAG-2:0], jump_end && jump_owned_q};
+      end
+
       if (found_take) begin
         boundary_pending_q <= 1'b1;
       end else if (boundary_pass || field_dropped) begin
@@ -339,6 +360,7 @@ module tcr_itr
       .count_before(group_count_q),
       .jump_valid  (jump_valid),
       .jump        (jump),
+      .jump_taken  (jump_taken),
       .jump_end    (jump_end),
       .step_mult   (step_mult),
       .kick        (kick),

@@ -29,6 +29,7 @@ module tcr_itr_loop
     input logic [LANE_COUNT_W-1:0] count_before,  // bits of the NCO's last group
     input logic jump_valid,
     input logic [OMEGA_W-1:0] jump,
+    output logic jump_taken,  // the jump on the port starts
     output logic jump_end,  // the next ADC word takes the last kick
     // NCO
     output logic signed [NCO_POS_W-1:0] step_mult[STEPS],
@@ -353,6 +354,7 @@ module tcr_itr_loop
 
   assign jump_start = jump_valid && !freeze;
   assign jump_first = jump_start && jump_state_q == JUMP_IDLE;
+  assign jump_taken = jump_first;
   assign jump_eighth = jump >> LANE_W;
   assign jump_cut = bound_t'(jump_eighth) > high_q;
   assign remaining   = (jump_state_q == JUMP_FIRST) ?

@@ -30,6 +30,11 @@ module tcr_eq_chk
     input logic [ WORD_IDX_W-1:0]                out_index,
     input logic                                  det_valid,
     input logic [ WORD_IDX_W-1:0]                det_index,
+    // 2T detection
+    input logic                                  detect,
+    input logic [ WORD_IDX_W-1:0]                detect_word,
+    input logic                                  detected,
+    input logic [ WORD_IDX_W-1:0]                detected_word,
     // result queue
     input logic                                  push,
     input logic [  TED_TAG_W-1:0]                push_tag,
@@ -216,6 +221,29 @@ module tcr_eq_chk
   assert property (@(posedge clk) disable iff (!rst_n) freeze_dc && !load_fields |=> $stable(dc))
   else $error("DC offset moved while frozen");
 
+  // 2T DETECTION
+  logic [WORD_IDX_W-1:0] sector_word_q;  // start word of the entering word's sector
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sector_word_q <= '0;
+    end else if (in_valid && in_sector_start) begin
+      sector_word_q <= in_index;
+    end
+  end
+
+  a_detection_in_sector :
+  assert property (@(posedge clk) disable iff (!rst_n) detected |-> detected_word >= sector_word_q)
+  else $error("equalizer holds detection word %0d of an earlier sector", detected_word);
+
+  a_detection_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      detect && detect_word >= sector_word_q && !(in_valid && in_sector_start) |=>
+      detected && detected_word == $past(
+      detect_word
+  ))
+  else $error("equalizer missed the detection at word %0d", $past(detect_word));
+
   // TRACKING
   a_qualification_word :
   assert property (@(posedge clk) disable iff (!rst_n) qualified |-> qual_word_valid)
@@ -264,6 +292,10 @@ bind tcr_eq tcr_eq_chk u_eq_chk (
     .out_index         (u_adapt.out_index),
     .det_valid         (det.valid),
     .det_index         (u_adapt.det_index),
+    .detect            (ted.detect),
+    .detect_word       (ted.detect_word),
+    .detected          (u_adapt.detected_q),
+    .detected_word     (u_adapt.detect_word_q),
     .push              (u_adapt.push),
     .push_tag          (u_adapt.c_result.tag),
     .pop               (u_adapt.pop),

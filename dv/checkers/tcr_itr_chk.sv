@@ -36,8 +36,12 @@ module tcr_itr_chk
     input logic signed [LOOP_OFFSET_W-1:0] delta,
     input logic track_valid,
     input logic detect,
+    input logic [WORD_IDX_W-1:0] detect_word,
     input logic jump_valid,
     input logic [OMEGA_W-1:0] jump,
+    input logic jump_taken,
+    input logic jump_end,
+    input logic acq_started,
     input logic [OMEGA_W-1:0] read_omega,
     // tracking error queue
     input logic track_clear,
@@ -56,6 +60,7 @@ module tcr_itr_chk
     // sync result and last bit
     input logic found,
     input logic sector_pending,
+    input logic [WORD_IDX_W-1:0] sector_word,
     input logic [BIT_IDX_W-1:0] first_bit,
     input logic found_take,
     input logic last_pending,
@@ -83,6 +88,7 @@ module tcr_itr_chk
   localparam logic [TED_TAG_W-1:0] TAG_HALF = TED_TAG_W'(1) << (TED_TAG_W - 1);
   localparam int unsigned SUM_W = LOOP_OFFSET_W + 2;
   localparam int unsigned AGE_W = $clog2(B2B_REQ_DELAY + 1);
+  localparam int unsigned ACQ_START_CYCLES = 3;  // jump end to the first acquisition cycle
 
   typedef struct packed {
     logic                 group;
@@ -244,6 +250,55 @@ module tcr_itr_chk
   a_jump_after_detection :
   assert property (@(posedge clk) disable iff (!rst_n) detect && !start ##1 !start [* 2] |=> jump_valid)
   else $error("zero-phase jump not three cycles after the 2T detection");
+
+  // The loop takes a jump's detection word three cycles after the detection,
+  // so the next detection must come later. The detections of two sectors lie
+  // four words apart at least.
+  a_detections_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) detect |=> !detect [* 3])
+  else $error("2T detections closer than four cycles");
+
+  // ACQUISITION START
+  // An acquisition takes only groups of its jump's own sector, so it must
+  // never start from a jump whose detection word lies before the first word
+  // of the sector the NCO is in.
+  logic [WORD_IDX_W-1:0] nco_sector_q;  // first word of the NCO's sector
+  logic [WORD_IDX_W-1:0] jump_word_q;  // detection word of the jump in the loop
+  logic [WORD_IDX_W-1:0] end_word_q;  // detection word of the latest jump end
+  logic                  acq_was_q;
+  logic                  acq_start;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      nco_sector_q <= '0;
+      jump_word_q  <= '0;
+      end_word_q   <= '0;
+      acq_was_q    <= 1'b0;
+    end else begin
+      if (boundary_pending && group_first >= {sector_word, LANE_W'(0)}) begin
+        nco_sector_q <= sector_word;
+      end
+      if (jump_taken) begin
+        jump_word_q <= detect_word;
+      end
+      if (jump_end) begin
+        end_word_q <= jump_word_q;
+      end
+      acq_was_q <= acq_started;
+    end
+  end
+
+  assign acq_start = acq_started && !acq_was_q;
+
+  a_acquisition_after_jump :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_start |-> $past(
+      jump_end, ACQ_START_CYCLES
+  ))
+  else $error("acquisition started with no jump end three cycles before");
+
+  a_acquisition_own_sector :
+  assert property (@(posedge clk) disable iff (!rst_n) acq_start |-> end_word_q >= nco_sector_q)
+  else $error("acquisition started from the jump of word %0d of an earlier sector", end_word_q);
 
   // The integrator's offset must be the clamp of its whole sum.
   logic signed [        SUM_W-1:0] whole_sum;
@@ -609,8 +664,12 @@ bind tcr_itr tcr_itr_chk u_itr_chk (
     .delta           (u_loop.delta_in),
     .track_valid     (u_loop.track_valid_q),
     .detect          (detect),
+    .detect_word     (detect_word),
     .jump_valid      (jump_valid),
     .jump            (jump),
+    .jump_taken      (u_loop.jump_first),
+    .jump_end        (jump_end),
+    .acq_started     (acq_started_q),
     .read_omega      (omega_q),
     .track_clear     (u_loop.clear),
     .track_push      (u_loop.push),
@@ -627,6 +686,7 @@ bind tcr_itr tcr_itr_chk u_itr_chk (
     .boundary_pending(boundary_pending_q),
     .found           (syncpos.found),
     .sector_pending  (sector_pending_q),
+    .sector_word     (sector_word_q),
     .first_bit       (syncpos.first_bit),
     .found_take      (found_take),
     .last_pending    (last_pending_q),

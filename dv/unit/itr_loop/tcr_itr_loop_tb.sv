@@ -45,6 +45,7 @@ module tcr_itr_loop_tb;
       .count_before(4'(LANES)),
       .jump_valid  (1'b0),
       .jump        ('0),
+      .jump_taken  (),
       .jump_end    (jump_end),
       .step_mult   (step_mult),
       .kick        (kick),
