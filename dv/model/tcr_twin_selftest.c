@@ -1097,6 +1097,20 @@ static void run_loop_read(const uint32_t *part, const loop_plan_t *plan)
     }
 }
 
+/* Twin out of reset with zone 0 valid. */
+static void start_suite(const uint32_t *part)
+{
+    memset(&bench, 0, sizeof bench);
+    bench.output_first = -1;
+    bench.last_tlast = -1;
+    tcr_twin_reset();
+    for (int i = 0; i < 4; i++)
+        step(0, 0, 0, 0);
+    idle(70);
+    load_zone_table(0, part);
+    apb(TCR_ZONE_VALID, 1);
+}
+
 static int run_loop_suite(const uint32_t *part, const char *source)
 {
     static const loop_plan_t plans[] = {
@@ -1108,16 +1122,8 @@ static int run_loop_suite(const uint32_t *part, const char *source)
         {.ppm = 0.0, .offset = 0.8, .sectors = 2, .seed = 36, .burst = 10.0},
     };
 
-    memset(&bench, 0, sizeof bench);
-    bench.output_first = -1;
-    bench.last_tlast = -1;
     printf("closed loops: %s, loop fields from the zone\n", source);
-    tcr_twin_reset();
-    for (int i = 0; i < 4; i++)
-        step(0, 0, 0, 0);
-    idle(70);
-    load_zone_table(0, part);
-    apb(TCR_ZONE_VALID, 1);
+    start_suite(part);
     idle(100);
     for (size_t i = 0; i < sizeof plans / sizeof plans[0]; i++) {
         printf("read %zu: %+.0f ppm, bit 0 %.1f bits off a centre%s%s%s\n", i, plans[i].ppm, plans[i].offset,
@@ -1127,6 +1133,207 @@ static int run_loop_suite(const uint32_t *part, const char *source)
     }
     check(tcr_twin_debug_count(1) == 0, "twin internal errors", tcr_twin_debug_count(1), 0);
     printf("closed loops: %s\n", bench.failures ? "FAIL" : "PASS");
+    return bench.failures;
+}
+
+/* 2T DETECTION AT A FIELD END */
+typedef struct {
+    int field_2t;   /* last field bits written as the 2T pattern */
+    int gap;        /* gap bits before the next preamble */
+    int gap_2t;     /* first gap bits that carry the pattern on */
+    int preamble;
+    int old_detect; /* w_d - w_s expected for the first sector */
+} end_plan_t;
+
+#define END_WORDS 16384
+#define END_K_LAST 44422 /* lane 6 of word 5,552 */
+
+static int level_2t(long long bit, long long preamble)
+{
+    return ((bit - preamble) & 3) < 2;
+}
+
+/* Returns the track bit of the first sector's first data bit. */
+static long long end_track(const end_plan_t *plan, int seed)
+{
+    static unsigned char level[TWIN_FIELD_BITS + 1024];
+
+    tcr_chan_reset(seed);
+    tcr_chan_add_run(400);
+    tcr_chan_add_sector(0, seed);
+    long long field = tcr_chan_sector_bit(0, 2);
+    long long length = tcr_chan_track_length();
+    long long preamble = length + plan->gap;
+    for (long long t = 0; t < field; t++)
+        level[t] = (unsigned char)tcr_chan_track_level(t);
+    for (long long t = field; t < length; t++)
+        level[t] = (unsigned char)(t < length - plan->field_2t ? ((t - field) / 5) & 1
+                                                                : level_2t(t, preamble));
+    for (long long t = length; t < length + plan->gap_2t; t++)
+        level[t] = (unsigned char)level_2t(t, preamble);
+
+    /* The first sector goes back as plain levels, so the channel's sector 0 is
+       the second one. */
+    tcr_chan_reset(seed);
+    tcr_chan_add_levels(level, (int)(length + plan->gap_2t));
+    tcr_chan_add_gap(plan->gap - plan->gap_2t);
+    tcr_chan_add_sector(plan->preamble, seed + 1);
+    tcr_chan_add_gap(200);
+    return field;
+}
+
+/* The first sector has no preamble and a field of 5-bit runs, so its only 2T
+   run is the one written over the field's end. */
+static void run_end_read(const uint32_t *part, const end_plan_t *plan, int seed)
+{
+    static long long gain[END_WORDS];
+    static long long dc[END_WORDS];
+    long long omega = zone_field(part, TCR_F_OMEGA, TCR_W_OMEGA);
+    long long detect[2] = {-1, -1};
+    long long detect_adc[2] = {-1, -1};
+    long long jump_start[4];
+    long long jump_end[4];
+    int starts = 0;
+    int ends = 0;
+    long long first_acq = -1;
+    twin_span_t span[2];
+    long long words = 0;
+    int beats = 0;
+    int delivered = 0;
+
+    long long field = end_track(plan, seed);
+    tcr_chan_set_channel(NOISE_OFF, channel_density, 1.0, 0.0);
+    tcr_chan_set_rate((double)omega / 16777216.0, 0.0);
+
+    /* read bit 0 placed so that the first field is framed from D = k_last - 44,074 */
+    long long start = bench.cycle;
+    long long first_track_bit = field - (END_K_LAST - TWIN_FIELD_BITS + 1) + decision_delay;
+    tcr_chan_render(8.0 * (double)(start + 20) - ((double)first_track_bit + 0.3) * (double)omega / 16777216.0);
+    long long gate_low = ((long long)tcr_chan_bit_sample(tcr_chan_sector_bit(0, 3) + decision_delay) + 4) / 8 + 16;
+
+    bench.read_gate = 1;
+    memset(span, 0, sizeof span);
+    while (bench.cycle < gate_low + LATENCY + 2 * BEATS + 200) {
+        int sync_seen = 0;
+        int tlast = 0;
+        if (bench.cycle == gate_low)
+            bench.read_gate = 0;
+        if (tcr_twin_event_count(0) > bench.seen_given) {
+            sync_seen = 1;
+            bench.seen_given++;
+        }
+        if (tcr_twin_pending() && bench.cycle >= tcr_twin_first_beat_cycle() && ++beats == BEATS)
+            tlast = 1;
+        tcr_twin_cycle(1, tcr_chan_adc_word(bench.cycle), bench.read_gate, 0, 0, 0, 0, 0, 0, tlast, sync_seen);
+        if (tlast) {
+            tcr_twin_pop();
+            beats = 0;
+            delivered++;
+        }
+        bench.cycle++;
+
+        /* at most one word and one ADC word a cycle */
+        const twin_read_t *read = twin_current_read();
+        if (!read->active || !read->timing_valid)
+            continue;
+        if (read->next_word > 0 && read->next_word <= END_WORDS) {
+            words = read->next_word;
+            gain[words - 1] = read->acc_gain;
+            dc[words - 1] = read->acc_dc;
+        }
+        for (int i = 0; i < 2 && i < read->spans; i++) {
+            span[i] = read->span[i];
+            if (detect[i] < 0 && span[i].detect >= 0) {
+                detect[i] = span[i].detect;
+                detect_adc[i] = read->word_adc[detect[i] & (TWIN_WORD_RING - 1)];
+            }
+        }
+        const twin_loop_t *loop = &read->loop;
+        if (loop->jump_state == JUMP_HOLD && starts < 4 && (!starts || jump_start[starts - 1] != loop->jump_word))
+            jump_start[starts++] = loop->jump_word;
+        if (loop->jump_end >= 0 && ends < 4 && (!ends || jump_end[ends - 1] != loop->jump_end))
+            jump_end[ends++] = loop->jump_end;
+        for (int i = 0; i < TWIN_ERROR_RING; i++) {
+            long long due = loop->acquisition[i].word;
+            if (due >= 0 && (first_acq < 0 || due < first_acq))
+                first_acq = due;
+        }
+    }
+
+    long long w_s = span[1].start;
+    long long k_last = span[0].data_first + TWIN_FIELD_BITS - 1;
+    long long hold_end = detect[1] + TWIN_DETECT_RUN + TWIN_EQ_WORDS;
+    long long reload = w_s + TWIN_EQ_SWITCH_WORDS;
+    long long zone_gain = zone_field(part, TCR_F_EQ_GAIN, TCR_W_EQ_GAIN) << 16;
+    long long zone_dc = (long long)(signed char)zone_field(part, TCR_F_EQ_DC, TCR_W_EQ_DC) * 65536;
+    int updates = 0;
+    long long first_update = -1;
+    for (long long v = w_s; v < words; v++) {
+        int changed = v == reload ? gain[v] != zone_gain || dc[v] != zone_dc
+                                  : gain[v] != gain[v - 1] || dc[v] != dc[v - 1];
+        if (changed && v < hold_end)
+            updates++;
+        if (changed && v >= hold_end && first_update < 0)
+            first_update = v;
+    }
+    printf("  k_last %lld, w_s %lld, w_d %lld and %lld, jumps in %lld to %lld and %lld to %lld, "
+           "first acquisition error in %lld, first gain or DC update in word %lld, sectors delivered %d\n",
+           k_last, w_s, detect[0], detect[1], starts > 0 ? jump_start[0] : -1, ends > 0 ? jump_end[0] : -1,
+           starts > 1 ? jump_start[1] : -1, ends > 1 ? jump_end[1] : -1, first_acq, first_update, delivered);
+
+    check(k_last == END_K_LAST, "field end: k_last", k_last, END_K_LAST);
+    check(detect[0] == w_s + plan->old_detect, "field end: first sector's w_d", detect[0], w_s + plan->old_detect);
+    if (plan->gap_2t == plan->gap)
+        check(detect[1] == w_s + 3, "field end: second sector's w_d", detect[1], w_s + 3);
+    else
+        check(detect[1] >= w_s + TWIN_DET_READY_B2B, "field end: second sector's w_d after its words not ready",
+              detect[1], w_s + TWIN_DET_READY_B2B);
+
+    /* Both jumps are made, the first one ending before the second starts. */
+    check(starts == 2 && ends == 2, "field end: jumps made", starts, 2);
+    if (starts == 2 && ends == 2) {
+        check(jump_start[0] == detect_adc[0] + TWIN_JUMP_LATENCY, "field end: first jump's m_z", jump_start[0],
+              detect_adc[0] + TWIN_JUMP_LATENCY);
+        check(jump_start[1] == detect_adc[1] + TWIN_JUMP_LATENCY, "field end: second jump's m_z", jump_start[1],
+              detect_adc[1] + TWIN_JUMP_LATENCY);
+        check(jump_end[0] < jump_start[1], "field end: first jump's m_e", jump_end[0], jump_start[1] - 1);
+        check(first_acq >= jump_end[1] + 2 + TWIN_ACQ_LATENCY, "field end: first acquisition error", first_acq,
+              jump_end[1] + 2 + TWIN_ACQ_LATENCY);
+    }
+
+    check(updates == 0, "field end: gain and DC updates before the second sector's w_d + 4", updates, 0);
+    check(first_update >= 0, "field end: gain and DC updates after the second sector's w_d + 4", first_update,
+          hold_end);
+}
+
+static int run_end_suite(const uint32_t *zone, const char *source)
+{
+    static const end_plan_t plans[] = {
+        {.field_2t = 28, .gap = 64, .gap_2t = 64, .preamble = 448, .old_detect = -1},
+        {.field_2t = 36, .gap = 64, .gap_2t = 64, .preamble = 448, .old_detect = -2},
+        {.field_2t = 28, .gap = 560, .gap_2t = 8, .preamble = 256, .old_detect = -1},
+    };
+    uint32_t part[ZONE_PARTS];
+
+    /* The first sector has no preamble to qualify on, and tracking waits for
+       the acquisition of a sector detected late. */
+    memcpy(part, zone, sizeof part);
+    put_field(part, TCR_F_TRACK_DELAY, TCR_W_TRACK_DELAY, 64);
+    put_field(part, TCR_F_OMEGA, TCR_W_OMEGA, ((long long)1 << 24) + 1);
+    put_field(part, TCR_F_START_PHASE, TCR_W_START_PHASE, 0);
+    printf("2T detection at a field end: %s\n", source);
+    start_suite(part);
+    apb(TCR_SYNC_QUAL, 0);
+    idle(100);
+    for (size_t i = 0; i < sizeof plans / sizeof plans[0]; i++) {
+        printf("read %zu: %d field bits and %d of %d gap bits as 2T\n", i, plans[i].field_2t, plans[i].gap_2t,
+               plans[i].gap);
+        run_end_read(part, &plans[i], 40 + (int)i);
+        bench.read_gate = 0;
+        idle(100);
+    }
+    check(tcr_twin_debug_count(1) == 0, "twin internal errors", tcr_twin_debug_count(1), 0);
+    printf("2T detection at a field end: %s\n", bench.failures ? "FAIL" : "PASS");
     return bench.failures;
 }
 
@@ -1316,6 +1523,7 @@ int main(int argc, char **argv)
             open_loop(part);
             failures += run_suite(part, found[i]) != 0;
             failures += run_loop_suite(closed, found[i]) != 0;
+            failures += run_end_suite(closed, found[i]) != 0;
         }
         free(found[i]);
     }

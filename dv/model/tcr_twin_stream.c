@@ -169,6 +169,21 @@ static void schedule(twin_loop_error_t *ring, int64_t word, int64_t source, int6
     slot->integral = loop_term(error, 20, ki);
 }
 
+/* Any acquisition still open belongs to an earlier sector. Its remaining
+   groups lie after the next sector start, where it takes none, so it can be
+   replaced. */
+static void begin_jump(twin_loop_t *loop, const twin_jump_t *jump)
+{
+    loop->jump_state = JUMP_WAIT;
+    loop->jump_word = jump->word;
+    loop->jump_total = jump->total;
+    loop->jump_end = -1;
+    loop->rho = jump->rho;
+    loop->acq_state = ACQ_WAIT;
+    loop->acq_sector = jump->sector;
+    loop->acq_integral = jump->integral;
+}
+
 /* One ADC word of the NCO: step, kick and integrator, and the positions of
    the word's group. Also run on a copy to look a few words ahead. */
 static int nco_word(twin_loop_t *loop, const twin_read_t *read, int frozen, int64_t *positions)
@@ -200,6 +215,12 @@ static int nco_word(twin_loop_t *loop, const twin_read_t *read, int frozen, int6
     use_error = error != NULL;
 
     /* zero-phase jump */
+    if (loop->jump_state == JUMP_NONE && loop->jump_queued) {
+        loop->jump_queued = 0;
+        if (loop->next_jump.word < m)
+            twin_on_internal_error("zero-phase jump due before the previous one ended");
+        begin_jump(loop, &loop->next_jump);
+    }
     switch (loop->jump_state) {
     case JUMP_WAIT:
         if (m != loop->jump_word)
@@ -339,14 +360,24 @@ static void zero_phase_start(twin_read_t *read, int span_index, int64_t word)
         q = v > u ? 64 - q1 : q1;
     }
 
-    loop->jump_state = JUMP_WAIT;
-    loop->jump_word = read->word_adc[WORD(word)] + TWIN_JUMP_LATENCY;
-    loop->jump_total = (((64 - q) & 63) * read->omega) >> 6;
-    loop->jump_end = -1;
-    loop->rho = q ? (r + 1) & 3 : r;
-    loop->acq_state = ACQ_WAIT;
-    loop->acq_sector = span_index;
-    loop->acq_integral = read->span[span_index % TWIN_SECTOR_HISTORY].first ? loop->ki_acq : 0;
+    twin_jump_t jump = {
+        .word = read->word_adc[WORD(word)] + TWIN_JUMP_LATENCY,
+        .total = (((64 - q) & 63) * read->omega) >> 6,
+        .rho = q ? (r + 1) & 3 : r,
+        .sector = span_index,
+        .integral = read->span[span_index % TWIN_SECTOR_HISTORY].first ? loop->ki_acq : 0,
+    };
+
+    /* A sector detected at its field's end can still have its jump to run
+       when the next sector is detected, and that jump is made as well. */
+    if (loop->jump_state == JUMP_NONE) {
+        begin_jump(loop, &jump);
+    } else {
+        if (loop->jump_queued)
+            twin_on_internal_error("third zero-phase jump in flight");
+        loop->next_jump = jump;
+        loop->jump_queued = 1;
+    }
 }
 
 static int y_at(const twin_read_t *read, int64_t bit)

@@ -127,6 +127,14 @@ enum { JUMP_NONE, JUMP_WAIT, JUMP_HOLD, JUMP_KICK };
 enum { ACQ_NONE, ACQ_WAIT, ACQ_RUN };
 
 typedef struct {
+    int64_t word;  /* m_z */
+    int64_t total; /* J */
+    int rho;
+    int sector;
+    int integral;  /* ki_acq of the acquisition after it */
+} twin_jump_t;
+
+typedef struct {
     int on;
     int kp_acq;
     int ki_acq;
@@ -152,6 +160,8 @@ typedef struct {
     int64_t jump_step;  /* x */
     int64_t jump_rest;  /* R */
     int64_t jump_end;   /* m_e, -1 until known */
+    int jump_queued;
+    twin_jump_t next_jump; /* detected before the previous jump ended */
 
     /* acquisition */
     int acq_state;
