@@ -14,7 +14,7 @@ MODEL_C := $(filter-out %_selftest.c %_check.c,$(wildcard dv/model/*.c))
 
 FORMAL_JOBS ?= 3
 
-.PHONY: all lint test elab synth synth-retry synth-servo pnr pnr-channel pnr-retry pnr-servo lec lec-retry lec-servo gate-level gate-level-retry gate-level-servo servo-target servo-pes mutants coverage formal formal-run model-test unit-test top-test ber ber-rtl sync-target retry-gain retry-gain-model rs-vectors zone-cases field-end-marks interp-table clean
+.PHONY: all lint test elab synth synth-retry synth-servo pnr pnr-channel pnr-retry pnr-servo lec lec-retry lec-servo gate-level gate-level-retry gate-level-servo servo-target servo-pes mutants coverage formal formal-run model-test unit-test top-test ber ber-rtl sync-target retry-gain retry-gain-model rs-vectors zone-cases field-end-marks tail-detection interp-table clean
 
 all: lint test elab
 
@@ -263,6 +263,11 @@ field-end-marks:
 	mkdir -p $(BUILD)/model
 	$(CC) $(CFLAGS) -Idv/model -Isw -o $(BUILD)/model/gen_field_end_marks scripts/gen_field_end_marks.c $(MODEL_C) -lm
 	$(BUILD)/model/gen_field_end_marks > dv/tests/cases/field_end_marks.txt
+
+tail-detection:
+	mkdir -p $(BUILD)/model
+	$(CC) $(CFLAGS) -Idv/model -Isw -o $(BUILD)/model/gen_tail_detection scripts/gen_tail_detection.c $(MODEL_C) -lm
+	$(BUILD)/model/gen_tail_detection > dv/tests/cases/tail_detection.txt
 
 interp-table:
 	$(PYTHON) scripts/gen_interp_table.py

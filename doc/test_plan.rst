@@ -580,6 +580,38 @@ Tests
        sector ends and no timeout, ``SYNC_POS`` reads the second sector's D,
        and both sectors are delivered with the written data, the first with
        ``sts_corrected`` 76, no erasures and ``sts_fail`` clear.
+   * - detect_at_field_end
+     - Zone 0 with the loop off at ω = 2^24 + 1 and φ_0 = 0, the d20 taps
+       and detector, ``eq_gain`` 5 below the case, ``eq_dc`` −2,
+       ``gain_shift`` 8, ``dc_shift`` 10 and ``lms_shift`` 12, with
+       ``SYNC_QUAL.len`` 0 and ``SYNC_WINDOW`` 0x2000. Read bit 0 lies 300
+       bits ahead of sector 0, whose preamble of 20, 16 or 17 bits puts
+       k_last on lane 2, 6 or 7 and is too short for a detection. The 2T
+       pattern is written under read bits 8(w_s − 4) − 4 to 8w_s − 1, so
+       sector 0 is detected at w_s − 1, in the word of k_last, and its last
+       EDC block fails. A 5,000-bit random gap without three transitions in
+       a row, which the detector reads as written, and sector 1 follow. The
+       bench finds both detections on the rendered samples (y_k = 4·x[k] at
+       this rate and phase), and sector 0's data seeds come from a generated
+       case file, because most fields hold four 2T-like words in a row.
+       ``EQ_GAIN`` and ``EQ_DC`` are read in sector 0's field and every 100
+       cycles from c(k_last) + 100 to 16 cycles before sector 1's first
+       update, from its own detection, and must read the zone's values, as
+       must the twin's. Both sectors are delivered with ``sts_fail`` clear,
+       and their tap symbols and detector words must equal the twin's.
+   * - acq_at_field_end
+     - The layout of detect_at_field_end with ``kp_acq`` 9, ``kp_trk`` and
+       ``ki_trk`` 0, and the track written 1/16 bit later than the
+       positions, so that sector 0's jump J_0 from A(w_s − 1) + 12 is not
+       zero. The gap holds random bits up to word w_s + 13 and the 2T
+       pattern from there into sector 1's preamble, written 3/16 bit later
+       still. Sector 0 acquires nothing after its jump, because its groups
+       lie after w_s, so the twin's positions must equal the open loop's
+       plus J_0, which the bench computes from the samples, up to sector 1's
+       jump. Sector 1 is detected in w_s + 15 or later and acquires without
+       ``ki_acq``, so ``LOOP_FREQ`` reads ω after each read. k_last lies on
+       lanes 2 and 6, and both sectors are checked as in
+       detect_at_field_end.
 
 The fail and erase tests read their sectors under one gate with ready high.
 Every sector must start exactly at c(k_last) + L with ``sts_fail`` as the

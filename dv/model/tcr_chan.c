@@ -316,6 +316,24 @@ long long tcr_chan_add_gap(int bits)
     return first;
 }
 
+/* Random levels with no three transitions in a row, so that the detector
+   reads them back as written. */
+long long tcr_chan_add_mtr_gap(int bits)
+{
+    long long first = track_length;
+    if (bits < 0)
+        bits = 0;
+    track_reserve(track_length + bits);
+    for (int i = 0; i < bits; i++) {
+        long long n = track_length;
+        unsigned char level = (unsigned char)(next64(&gap_state) >> 63);
+        if (n >= 3 && track[n - 1] != track[n - 2] && track[n - 2] != track[n - 3])
+            level = track[n - 1];
+        track[track_length++] = level;
+    }
+    return first;
+}
+
 long long tcr_chan_add_run(int bits)
 {
     long long first = track_length;
@@ -445,6 +463,17 @@ void tcr_chan_flip_level(int sector, int bit)
         return;
     s->level_flip[s->level_flip_count++] = bit;
     write_sector(s);
+}
+
+/* Written over the levels of the sectors and gaps, so a later fault on a
+   sector, which writes it again, undoes the pattern in its bits. */
+void tcr_chan_write_2t(long long first_bit, int bits)
+{
+    for (int i = 0; i < bits; i++) {
+        long long b = first_bit + i;
+        if (b >= 0 && b < track_length)
+            track[b] = (i & 3) < 2;
+    }
 }
 
 /* The flip must keep the MTR rule, so the detector reads it back as written,

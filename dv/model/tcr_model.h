@@ -26,6 +26,8 @@ void tcr_chan_set_rate(double omega, double ppm);
 
 /* Append random NRZ bits; returns the track bit index of the first one. */
 long long tcr_chan_add_gap(int bits);
+/* The same with no three transitions in a row. */
+long long tcr_chan_add_mtr_gap(int bits);
 
 /* Append bits that hold the last level, with no transition; returns the track
    bit index of the first one. */
@@ -45,6 +47,10 @@ void tcr_chan_fail_edc(int sector, int block);
    to first_bit + bits - 1, on top of the channel noise (at most 16 bursts). */
 void tcr_chan_add_burst(long long first_bit, int bits, double sigma);
 void tcr_chan_flip_level(int sector, int bit);                  /* field bit, after the parity words */
+
+/* Track bits first_bit to first_bit + bits - 1 written as the 2T pattern,
+   NRZ 1100 from first_bit, after every fault on the sectors they hold. */
+void tcr_chan_write_2t(long long first_bit, int bits);
 
 /* Flips the last level of the first block from from_block on whose flip keeps
    the MTR rule and turns the next block's first codeword into another valid

@@ -64,6 +64,8 @@ package tcr_tb_pkg;
   localparam int FLD_START_PHASE_W = 24;
   localparam int FLD_KP_ACQ = 50;
   localparam int FLD_LOOP_SHIFT_W = 5;
+  localparam int FLD_KP_TRK = 60;
+  localparam int FLD_KI_TRK = 65;
   localparam int FLD_EQ_TAP = 70;  // tap t at FLD_EQ_TAP + FLD_EQ_TAP_W * t
   localparam int FLD_EQ_TAP_W = 10;
   localparam int FLD_EQ_GAIN = 170;
@@ -113,6 +115,7 @@ package tcr_tb_pkg;
   );
   import "DPI-C" function void tcr_chan_set_rate(input real omega, input real ppm);
   import "DPI-C" function longint tcr_chan_add_gap(input int bits);
+  import "DPI-C" function longint tcr_chan_add_mtr_gap(input int bits);
   import "DPI-C" function longint tcr_chan_add_run(input int bits);
   import "DPI-C" function int tcr_chan_add_sector(input int preamble_bits, input int data_seed);
   import "DPI-C" function void tcr_chan_corrupt_symbol(
@@ -125,6 +128,7 @@ package tcr_tb_pkg;
   import "DPI-C" function void tcr_chan_fail_edc(input int sector, input int block);
   import "DPI-C" function void tcr_chan_add_burst(input longint first_bit, input int bits, input real sigma);
   import "DPI-C" function int tcr_chan_flip_block_end(input int sector, input int from_block);
+  import "DPI-C" function void tcr_chan_write_2t(input longint first_bit, input int bits);
   import "DPI-C" function void tcr_chan_render(input real first_bit_sample);
   import "DPI-C" function longint tcr_chan_adc_word(input longint word);
   import "DPI-C" function longint tcr_chan_sector_bit(input int sector, input int which);

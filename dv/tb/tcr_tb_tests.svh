@@ -69,6 +69,8 @@
         "zone_error_after_pulse": return 30_000;
         "abort_before_field_end": return 70_000;
         "mark_at_field_end": return 50_000;
+        "detect_at_field_end": return 60_000;
+        "acq_at_field_end": return 40_000;
         default: return 20_000;
       endcase
     endfunction
@@ -965,10 +967,11 @@
 
     // From splice_at on, the track is rendered again with the given shift, so
     // the sector and everything after it is written shift bits later. The
-    // splice lies in the middle of the gap before the sector.
-    task automatic splice_before(int sector, real shift_bits, longint stop_cycle);
+    // splice lies ahead bits before the sector, by default in the middle of a
+    // 64-bit gap.
+    task automatic splice_before(int sector, real shift_bits, longint stop_cycle, int ahead = 32);
       real first = tcr_chan_bit_sample(0);
-      longint bit_index = tcr_chan_sector_bit(sector, 0) - 32;
+      longint bit_index = tcr_chan_sector_bit(sector, 0) - longint'(ahead);
       longint at = longint'($floor(tcr_chan_bit_sample(bit_index))) >>> 3;
       tcr_chan_render(first + shift_bits * current_read.step);
       splice_words = new[stop_cycle - at];
@@ -2927,6 +2930,8 @@
         "zone_error_after_pulse": test_zone_error_after_pulse();
         "abort_before_field_end": test_abort_before_field_end();
         "mark_at_field_end": test_mark_at_field_end();
+        "detect_at_field_end": test_detect_at_field_end();
+        "acq_at_field_end": test_acq_at_field_end();
         default: $fatal(1, "unknown test %s", test_name);
       endcase
     endtask
@@ -3264,8 +3269,9 @@
     // Sets the read geometry and renders the track for a read that rises in
     // cycle rise, with read bit 0 on the track bit lead bits after the
     // sector's first preamble bit. A negative lead starts the read in the gap
-    // ahead of the sector. The gate and zone_sel are left to the caller.
-    task automatic place_read(int sector, int zone, int lead, longint rise, longint rise_word = -1);
+    // ahead of the sector, and an offset writes the track that many bits
+    // later than the positions. The gate and zone_sel are left to the caller.
+    task automatic place_read(int sector, int zone, int lead, longint rise, longint rise_word = -1, real offset = 0.0);
       real first_bit_sample;
       current_read.rise = rise;
       current_read.first_track_bit = tcr_chan_sector_bit(sector, 0) + longint'(lead);
@@ -3276,8 +3282,8 @@
       current_read.open_loop = loop_cfg_value[0] || shadow_image[zone][FLD_KP_ACQ+:FLD_LOOP_SHIFT_W] == '0;
       adc_shift = rise_word < 0 ? 0 : rise_word - rise;
       tcr_chan_set_rate(real'(current_read.omega) / real'(FRAC_ONE), channel_ppm);
-      first_bit_sample = 8.0 * real'(rise + START_DELAY) + real'(current_read.phase) / real'(FRAC_ONE) -
-          real'(current_read.first_track_bit) * current_read.step;
+      first_bit_sample = 8.0 * real'(rise + START_DELAY) + real'(current_read.phase) / real'(FRAC_ONE) +
+          (offset - real'(current_read.first_track_bit)) * current_read.step;
       tcr_chan_render(first_bit_sample + 8.0 * real'(adc_shift));
       splice_at = NEVER;
       splice_bit = NEVER;
@@ -3287,11 +3293,11 @@
     endtask
 
     // Rises three cycles on, or once the previous read is idle.
-    task automatic begin_read_at_lead(int sector, int zone, int lead, longint rise_word = -1);
+    task automatic begin_read_at_lead(int sector, int zone, int lead, longint rise_word = -1, real offset = 0.0);
       longint rise = cycle + 3;
       if (gate_fall_at != NEVER && rise < gate_fall_at + FLUSH + 2) rise = gate_fall_at + FLUSH + 2;
       zone_plan.push_back('{cycle + 1, zone});
-      place_read(sector, zone, lead, rise, rise_word);
+      place_read(sector, zone, lead, rise, rise_word, offset);
       gate_rise_at = rise;
       gate_fall_at = NEVER;
     endtask
@@ -4029,4 +4035,491 @@
       end
       reg_write(REG_SYNC_QUAL, SYNC_QUAL_RESET);
       set_zone(0, with_phase(case_d20, phase_q));
+    endtask
+
+    // DETECTION IN THE WORD OF A FIELD'S LAST BIT
+    // Zone 0 reads at ω = 2^24 + 1 and φ_0 = 0 with SYNC_QUAL.len 0 and
+    // SYNC_WINDOW 0x2000. Read bit 0 lies 300 bits ahead of sector 0, whose
+    // preamble of 16 to 20 bits is too short for a detection, so it
+    // qualifies on bit 128 undetected. w_s is the word after the one that
+    // holds k_last. The track bits under read bits 8(w_s - 4) - 4 to
+    // 8w_s - 1 are written with the 2T pattern, so the first four 2T-like
+    // words of sector 0 are w_s - 4 to w_s - 1 and it is detected at w_s - 1.
+    // The pattern spoils sector 0's last EDC block, which the RS decoder
+    // corrects. Sector 1 follows a random gap without three transitions in a
+    // row, which the detector reads as written, and its loops hold from w_s
+    // until its own detection in its preamble. Most data fields hold four
+    // 2T-like words in a row somewhere, so sector 0's data seed comes from a
+    // generated case file.
+    localparam int TAIL_LEAD_IN = 300;
+    localparam int TAIL_AHEAD = 4;  // pattern bits ahead of word w_s - 4
+    localparam int TAIL_RUN_WORDS = 4;
+    localparam int TAIL_READY_WORDS = 48;  // DET_READY_B2B
+    localparam int TAIL_EQ_WORDS = 20;  // word w updates word w + 20
+    localparam int TAIL_JUMP_WORDS = 12;  // A(w_d) to the jump's first ADC word
+    localparam logic [31:0] TAIL_SYNC_WINDOW = 32'h2000;
+    localparam int TAIL_GAP = 5000;
+    localparam int TAIL_PREAMBLE_WORDS = 64;
+    localparam int TAIL_TRIES = 16;
+    localparam longint TAIL_READ_FIRST = 100;  // cycles after c(k_last)
+    localparam longint TAIL_READ_STEP = 100;
+    localparam longint TAIL_READ_MARGIN = 16;
+    localparam int TAIL_ARCTAN[32] = '{13, 38, 63, 88, 114, 139, 165, 191, 217, 243, 270, 297, 324, 352, 381, 410, 439,
+                                       469, 500, 531, 564, 597, 631, 666, 703, 740, 779, 820, 862, 905, 951, 999};
+
+    typedef struct {
+      longint first_track;  // track bit under read bit 0
+      longint last_bit;  // k_last of sector 0
+      longint start_word;  // w_s
+      longint next_preamble;  // read bit over sector 1's first preamble bit
+      longint detection[2];  // w_d of each sector, -1 if none in the open loop
+    } tail_layout_t;
+
+    typedef struct {
+      int c[];  // C_w
+      int s[];  // S_w
+      bit two_t[];  // 2T-like
+    } two_t_words_t;
+
+    // The d20 case's taps and detector are kept, because tap 0 alone at 256
+    // does not give the d20 detector decisions equal to the written levels.
+    // The gain lies 5 below the case and eq_dc at -2, so the gain and DC
+    // errors are not zero. Tracking is off, so only the jumps and
+    // acquisition move the positions.
+    function automatic zone_image_t tail_zone(int kp_acq);
+      zone_image_t image = with_phase(case_d20, 0);
+      image[FLD_OMEGA+:FLD_OMEGA_W] = FLD_OMEGA_W'(ABORT_READ_OMEGA);
+      image[FLD_KP_ACQ+:FLD_LOOP_SHIFT_W] = FLD_LOOP_SHIFT_W'(kp_acq);
+      image[FLD_KP_TRK+:FLD_LOOP_SHIFT_W] = '0;
+      image[FLD_KI_TRK+:FLD_LOOP_SHIFT_W] = '0;
+      image[FLD_EQ_GAIN+:FLD_EQ_GAIN_W] = FLD_EQ_GAIN_W'(zone_gain(case_d20) - 5);
+      image[FLD_EQ_DC+:FLD_EQ_DC_W] = -8'sd2;
+      image[FLD_LMS_SHIFT+:FLD_ADAPT_SHIFT_W] = 4'd12;
+      image[FLD_GAIN_SHIFT+:FLD_ADAPT_SHIFT_W] = 4'd8;
+      image[FLD_DC_SHIFT+:FLD_ADAPT_SHIFT_W] = 4'd10;
+      return image;
+    endfunction
+
+    // OPEN-LOOP 2T DETECTION
+    // At φ_0 = 0 and ω = 2^24 + 1 the phase of bit k is 0 below bit 2^18, and
+    // row 0 of the interpolator is the unit tap, so y_k = 4·x[k], x[k] being
+    // the ADC sample first_sample + k.
+    function automatic two_t_words_t open_loop_words(longint first_sample, longint words);
+      two_t_words_t result;
+      int y[];
+      y = new[8 * words];
+      foreach (y[k]) begin
+        longint m = first_sample + longint'(k);
+        y[k] = 4 * int'($signed(6'(tcr_chan_adc_word(m >>> 3) >> (6 * (m & 7)))));
+      end
+      result.c = new[words];
+      result.s = new[words];
+      result.two_t = new[words];
+      for (longint w = 0; w < words; w++) begin
+        int c = 0;
+        int s = 0;
+        int n = 0;
+        int r = 0;
+        int m;
+        for (int i = 0; i < 8; i++) begin
+          longint k = 8 * w + longint'(i);
+          int back[3];
+          int rest;
+          for (int j = 1; j <= 3; j++) back[j-1] = k >= longint'(j) ? y[k-j] : 0;
+          if (i % 2 == 0) c += (i & 2) != 0 ? -y[k] : y[k];
+          else s += (i & 2) != 0 ? -y[k] : y[k];
+          n += y[k] > back[1] ? y[k] - back[1] : back[1] - y[k];
+          rest = y[k] + back[1] - back[0] - back[2];
+          r += rest < 0 ? -rest : rest;
+        end
+        m = (c < 0 ? -c : c) + (s < 0 ? -s : s);
+        result.c[w] = c;
+        result.s[w] = s;
+        result.two_t[w] = m >= 64 && 5 * m >= 2 * n && 2 * r <= n;
+      end
+      return result;
+    endfunction
+
+    // First w_d of a sector that starts in word start, up to word last.
+    function automatic longint open_loop_detection(two_t_words_t words, longint start, longint last);
+      int run = 0;
+      for (longint w = start; w <= last; w++) begin
+        run = words.two_t[w] ? run + 1 : 0;
+        if (run >= TAIL_RUN_WORDS) return w;
+      end
+      return -1;
+    endfunction
+
+    // J in Q2.24 of a detection at w_d.
+    function automatic longint zero_phase_jump(two_t_words_t words, longint detection, longint omega);
+      longint x = 0;
+      longint y = 0;
+      longint u;
+      longint v;
+      longint a;
+      longint b;
+      int q = 0;
+      for (int j = 0; j < TAIL_RUN_WORDS; j++) begin
+        x += longint'(words.c[detection-j]);
+        y -= longint'(words.s[detection-j]);
+      end
+      if (x > 0 && y >= 0) {u, v} = {x, y};
+      else if (x <= 0 && y > 0) {u, v} = {y, -x};
+      else if (x < 0 && y <= 0) {u, v} = {-x, -y};
+      else {u, v} = {-y, x};
+      a = u < v ? u : v;
+      b = u < v ? v : u;
+      if (x != 0 || y != 0) begin
+        int q1 = 0;
+        foreach (TAIL_ARCTAN[i]) if (1024 * a >= longint'(TAIL_ARCTAN[i]) * b) q1++;
+        q = v > u ? 64 - q1 : q1;
+      end
+      return (longint'((64 - q) % 64) * omega) >>> 6;
+    endfunction
+
+    // With the loop on, sector 1's words are looked at only up to w_s +
+    // open_words, ahead of sector 0's jump.
+    function automatic tail_layout_t with_detections(longint first_sample, tail_layout_t layout, longint open_words);
+      tail_layout_t result = layout;
+      longint last = open_words < 0 ? layout.next_preamble / 8 + TAIL_PREAMBLE_WORDS : layout.start_word + open_words;
+      two_t_words_t words = open_loop_words(first_sample, last + 1);
+      result.detection[0] = open_loop_detection(words, 0, layout.start_word - 1);
+      result.detection[1] = open_loop_detection(words, layout.start_word, last);
+      return result;
+    endfunction
+
+    function automatic int tail_seed(int offset, int preamble);
+      string path = {case_dir, "/tail_detection.txt"};
+      string line;
+      int file = $fopen(path, "r");
+      if (file == 0) $fatal(1, "cannot open %s", path);
+      while ($fgets(line, file) > 0) begin
+        int entry_offset;
+        int entry_preamble;
+        int entry_seed;
+        if ($sscanf(line, "field %d %d %d", entry_offset, entry_preamble, entry_seed) == 3 &&
+            entry_offset == offset && entry_preamble == preamble) begin
+          $fclose(file);
+          return entry_seed;
+        end
+      end
+      $fatal(1, "%s holds no seed for an offset of %0d/64 bit and a preamble of %0d bits", path, offset, preamble);
+      return 0;
+    endfunction
+
+    // The 2T pattern also goes over the last ahead gap bits, in phase with
+    // sector 1's preamble. A layout whose lead-in or gap gives a detection
+    // elsewhere, or matches the mark ahead of a mark, is laid again further on.
+    task automatic lay_tail(int preamble, int gap, int ahead, int offset, longint open_words,
+                            output tail_layout_t layout);
+      real period = real'(ABORT_READ_OMEGA) / real'(FRAC_ONE);
+      int data_seed = tail_seed(offset, preamble);
+      for (int attempt = 0; attempt < TAIL_TRIES; attempt++) begin
+        longint from;
+        longint search_from[2];
+        bit usable;
+        laid.delete();
+        void'(tcr_chan_add_gap(400));
+        laid.push_back(tcr_chan_add_sector(preamble, data_seed));
+        void'(tcr_chan_add_mtr_gap(gap));
+        laid.push_back(tcr_chan_add_sector(512, rng.data_seed()));
+        void'(tcr_chan_add_mtr_gap(3000));
+        layout.first_track = tcr_chan_sector_bit(laid[0], 0) + longint'(lead_for(TAIL_LEAD_IN, 0));
+        layout.last_bit = tcr_chan_sector_bit(laid[0], 3) - layout.first_track + longint'(zone_delay[0]);
+        layout.start_word = layout.last_bit / 8 + 1;
+        layout.next_preamble = tcr_chan_sector_bit(laid[1], 0) - layout.first_track;
+        from = layout.first_track + 8 * (layout.start_word - TAIL_RUN_WORDS) - TAIL_AHEAD;
+        tcr_chan_write_2t(from, 8 * TAIL_RUN_WORDS + TAIL_AHEAD);
+        tcr_chan_write_2t(tcr_chan_sector_bit(laid[1], 0) - longint'(ahead), ahead);
+
+        // Rendered as for a rise in cycle 0, which puts the samples of any
+        // later rise in the same place relative to its bits.
+        tcr_chan_set_rate(period, 0.0);
+        tcr_chan_render(8.0 * real'(START_DELAY) + (real'(offset) / 64.0 - real'(layout.first_track)) * period);
+        layout = with_detections(8 * START_DELAY, layout, open_words);
+        usable = layout.detection[0] == layout.start_word - 1 &&
+            (open_words < 0 ? layout.detection[1] >= (layout.next_preamble - longint'(ahead)) / 8 :
+                              layout.detection[1] < 0);
+        if (!usable)
+          $display("%s: detections in words %0d and %0d, w_s %0d, laid again", step, layout.detection[0],
+                   layout.detection[1], layout.start_word);
+
+        // SEARCHES OVER THE WRITTEN LEVELS
+        search_from[0] = QUAL_ZERO_BIT;
+        search_from[1] = 8 * (layout.start_word + TAIL_READY_WORDS);
+        foreach (laid[s])
+          for (longint t = layout.first_track + search_from[s] - longint'(zone_delay[0]) + 1;
+               t < tcr_chan_sector_bit(laid[s], 2) - 1 && usable; t++)
+            if (written_mark_distance(t) <= MARK_ERRORS_FOUND) begin
+              $display("%s: written levels match the mark on track bit %0d, laid again", step, t);
+              usable = 1'b0;
+            end
+        if (usable) return;
+      end
+      $fatal(1, "%s: no usable layout in %0d tries", step, TAIL_TRIES);
+    endtask
+
+    // The read's own samples must give the layout's detections.
+    task automatic check_tail_detections(tail_layout_t layout, longint open_words);
+      tail_layout_t seen = with_detections(8 * (current_read.rise + START_DELAY + adc_shift), layout, open_words);
+      if (seen.detection != layout.detection)
+        fail($sformatf("%s: the read's samples give detections in words %0d and %0d, the layout %0d and %0d", step,
+                       seen.detection[0], seen.detection[1], layout.detection[0], layout.detection[1]));
+    endtask
+
+    // EQ_GAIN and EQ_DC against the values the specification gives, and
+    // against the twin.
+    task automatic expect_eq_held(string when, int gain, int dc);
+      logic [31:0] gain_read;
+      logic [31:0] dc_read;
+      int twin_gain = tcr_twin_eq_gain();
+      int twin_dc = tcr_twin_eq_dc();
+      reg_read(REG_EQ_GAIN, gain_read);
+      reg_read(REG_EQ_DC, dc_read);
+      if (int'(gain_read[9:0]) != gain || int'($signed(dc_read[7:0])) != dc)
+        fail($sformatf("%s, %s: EQ_GAIN %0d and EQ_DC %0d, expected %0d and %0d", step, when, gain_read[9:0],
+                       $signed(dc_read[7:0]), gain, dc));
+      if (twin_gain != gain || twin_dc != dc)
+        fail($sformatf("%s, %s: twin EQ_GAIN %0d and EQ_DC %0d, expected %0d and %0d", step, when, twin_gain,
+                       twin_dc, gain, dc));
+    endtask
+
+    // Detector words of both sectors against the twin, and every data bit
+    // decided once and as written.
+    function automatic void tail_probe_start();
+      det_fields.delete();
+      foreach (laid[s]) det_fields.push_back('{tcr_chan_sector_bit(laid[s], 2), tcr_chan_sector_bit(laid[s], 3)});
+      det_probe_start(delay_d20);
+    endfunction
+
+    function automatic void tail_probe_check();
+      if (det_from_design.size() != 0 || det_from_twin.size() != 0)
+        fail($sformatf("%s: detector words left unpaired, %0d from the design and %0d from the twin", step,
+                       det_from_design.size(), det_from_twin.size()));
+      foreach (det_field_bits[s])
+        if (det_field_bits[s] != FIELD_BITS || det_field_errors[s] != 0)
+          fail($sformatf("%s: sector %0d has %0d data bits decided, %0d of them not as written", step, s,
+                         det_field_bits[s], det_field_errors[s]));
+    endfunction
+
+    // Both sectors of the read delivered with the events of two sectors.
+    task automatic tail_read_end(int twin_found, int twin_timeouts);
+      end_read_after(laid[1]);
+      tick(16);
+      expect_events(EV_SYNC_FOUND, 2);
+      expect_events(EV_SECTOR_END, 2);
+      expect_events(EV_SYNC_TIMEOUT, 0);
+      expect_events(EV_ABORT, 0);
+      if (tcr_twin_event_count(EV_SYNC_FOUND) - twin_found != 2 ||
+          tcr_twin_event_count(EV_SYNC_TIMEOUT) != twin_timeouts)
+        fail($sformatf("%s: twin gave %0d marks and %0d timeouts, expected 2 and 0", step,
+                       tcr_twin_event_count(EV_SYNC_FOUND) - twin_found,
+                       tcr_twin_event_count(EV_SYNC_TIMEOUT) - twin_timeouts));
+      reg_check(REG_SYNC_POS, 32'(tcr_twin_sync_pos()), {"SYNC_POS, ", step});
+      tail_probe_check();
+    endtask
+
+    task automatic tail_setup(zone_image_t image);
+      bring_up();
+      set_zone(0, image);
+      reg_write(REG_SYNC_QUAL, 32'h0);
+      reg_write(REG_SYNC_WINDOW, TAIL_SYNC_WINDOW);
+      reg_write(REG_TAP_CTRL, 32'h1);
+      keep_tap = 1'b1;
+    endtask
+
+    task automatic tail_finish(int first_delivered, int reads, int tap_compared);
+      drain();
+      det_probe_on = 1'b0;
+      if (delivered.size() - first_delivered != 2 * reads)
+        fail($sformatf("%0d sectors delivered, expected %0d", delivered.size() - first_delivered, 2 * reads));
+      for (int d = first_delivered; d < delivered.size(); d++)
+        if (delivered[d].fail || ((d - first_delivered) % 2 == 1 && delivered[d].corrected != 0))
+          fail($sformatf("seq %0d: sts_fail %0d, sts_corrected %0d", delivered[d].seq, delivered[d].fail,
+                         delivered[d].corrected));
+      if (tap_sectors_compared - tap_compared != 2 * reads || tap_done.size() != 0)
+        fail($sformatf("%0d sectors compared on the tap, %0d left, expected %0d", tap_sectors_compared - tap_compared,
+                       tap_done.size(), 2 * reads));
+      reg_write(REG_TAP_CTRL, 32'h0);
+      keep_tap = 1'b0;
+      reg_write(REG_SYNC_QUAL, SYNC_QUAL_RESET);
+      reg_write(REG_SYNC_WINDOW, SYNC_WINDOW_RESET);
+      set_zone(0, with_phase(case_d20, phase_q));
+    endtask
+
+    function automatic longint tail_last_bit(int preamble);
+      return longint'(TAIL_LEAD_IN + preamble + 24 + FIELD_BITS - 1);  // after the 24-bit mark
+    endfunction
+
+    task automatic test_detect_at_field_end();
+      int preambles[3] = '{20, 16, 17};  // k_last on lanes 2, 6 and 7
+      zone_image_t image = tail_zone(0);
+      int gain = zone_gain(image);
+      int dc = int'($signed(image[FLD_EQ_DC+:FLD_EQ_DC_W]));
+      int first_delivered;
+      int tap_compared;
+      tail_setup(image);
+      first_delivered = delivered.size();
+      tap_compared = tap_sectors_compared;
+
+      foreach (preambles[r]) begin
+        tail_layout_t layout;
+        int seq;
+        int twin_found = tcr_twin_event_count(EV_SYNC_FOUND);
+        int twin_timeouts = tcr_twin_event_count(EV_SYNC_TIMEOUT);
+        longint last_tap;
+        longint update_cycle;
+        step = $sformatf("preamble of %0d bits, k_last on lane %0d", preambles[r], tail_last_bit(preambles[r]) % 8);
+        mark_start();
+
+        // LAYOUT
+        lay_tail(preambles[r], TAIL_GAP, 0, 0, -1, layout);
+        tail_probe_start();
+
+        // READ
+        begin_read_at_lead(laid[0], 0, lead_for(TAIL_LEAD_IN, 0));
+        check_tail_detections(layout, -1);
+        if (read_bit(current_read, tcr_chan_sector_bit(laid[0], 3), 0) != tail_last_bit(preambles[r]))
+          fail($sformatf("%s: read geometry puts k_last on %0d", step,
+                         read_bit(current_read, tcr_chan_sector_bit(laid[0], 3), 0)));
+        seq = seq_now();
+        expect_sector(laid[0], seq);
+        expect_sector(laid[1], seq + 1);
+        last_tap = data_end_cycle(current_read, laid[0]);
+        update_cycle = last_tap_cycle(current_read, 8 * (layout.detection[1] + TAIL_RUN_WORDS + TAIL_EQ_WORDS) + 7);
+        $display("%s: k_last %0d, w_s %0d, w_d %0d and %0d, c(k_last) %0d, sector 1's updates from cycle %0d", step,
+                 layout.last_bit, layout.start_word, layout.detection[0], layout.detection[1], last_tap, update_cycle);
+
+        // REGISTERS
+        wait_until_cycle(last_tap - FIELD_BITS / 16);
+        expect_eq_held("in sector 0's field", gain, dc);
+        for (longint at = last_tap + TAIL_READ_FIRST; at < update_cycle - TAIL_READ_MARGIN; at += TAIL_READ_STEP) begin
+          wait_until_cycle(at);
+          expect_eq_held($sformatf("c(k_last) + %0d", at - last_tap), gain, dc);
+        end
+        wait_until_cycle(update_cycle - TAIL_READ_MARGIN);
+        expect_eq_held($sformatf("c(k_last) + %0d", cycle - last_tap), gain, dc);
+
+        tail_read_end(twin_found, twin_timeouts);
+      end
+      tail_finish(first_delivered, $size(preambles), tap_compared);
+    endtask
+
+    // ACQUISITION AFTER A DETECTION AT A FIELD'S END
+    // The layout of detect_at_field_end with kp_acq 9 and the track written
+    // 1/16 bit later than the open loop's positions, so that sector 0's jump
+    // J_0 from ADC word m_z = A(w_s - 1) + 12 is not zero. The gap holds
+    // random bits up to word w_s + 13 and the 2T pattern from there into
+    // sector 1's preamble, and from that word on the track is rendered 3/16
+    // bit later still. Sector 0 acquires nothing, because its groups from
+    // m_e + 2 on lie after w_s, while an acquisition there would take 2T
+    // groups off the phase that J_0 set. Sector 1 is detected in w_s + 15 or
+    // later, after J_0 has ended, and runs its own jump and acquisition
+    // without ki_acq. The twin's positions must be the open loop's plus J_0
+    // up to sector 1's jump, and LOOP_FREQ must keep ω.
+    localparam int ACQ_TAIL_OFFSET = 4;  // 64ths of a bit from the positions to the bit centres
+    localparam real ACQ_TAIL_SHIFT = 0.1875;  // further shift from word w_s + 13 on
+    localparam int ACQ_TAIL_RANDOM_WORDS = 13;
+    localparam int ACQ_TAIL_AHEAD = 64;  // 2T gap bits ahead of sector 1's preamble
+    localparam int ACQ_TAIL_OPEN_WORDS = 10;  // words after w_s that precede J_0
+    localparam int ACQ_TAIL_KP = 9;
+
+    // Positions from group m_z - 2 to group last with the jump alone: the
+    // steps of group m_z grow by x = ⌊J / 8⌋ and group m_z + 2 kicks in the
+    // rest.
+    function automatic void jump_positions(longint omega, longint jump_word, longint jump, longint last,
+                                           output longint first_bit, output longint positions[$]);
+      longint step_up = jump >>> 3;
+      longint rest = 0;
+      longint p;
+      longint k = 8 * (jump_word - 2) - 4;
+      first_bit = k;
+      p = k * omega;
+      for (longint m = jump_word - 2; m <= last; m++) begin
+        int count = 0;
+        longint sigma = omega + (m == jump_word ? step_up : 0);
+        while ((((p >>> 24) + 4) >>> 3) == m) begin
+          longint next = p + sigma;
+          positions.push_back(p);
+          count++;
+          if ((((next >>> 24) + 4) >>> 3) != m && m == jump_word + 2) next += rest;
+          p = next;
+        end
+        if (m == jump_word) rest = jump - longint'(count) * step_up;
+      end
+    endfunction
+
+    // Follows the twin's positions bit by bit as it interpolates them.
+    task automatic check_jump_positions(longint first_bit, longint positions[$], string what);
+      longint origin = 8 * (current_read.rise + START_DELAY);
+      longint give_up = current_read.rise + START_DELAY + (first_bit + longint'(positions.size())) / 7 + 100;
+      int wrong = 0;
+      foreach (positions[i]) begin
+        real at;
+        longint seen;
+        forever begin
+          at = tcr_twin_read_bit_sample(first_bit + longint'(i));
+          if (at >= 0.0) break;
+          if (cycle > give_up) $fatal(1, "watchdog: bit %0d never interpolated (step '%s')", first_bit + i, step);
+          @(posedge clk);
+        end
+        seen = longint'((at - real'(origin)) * real'(FRAC_ONE));
+        if (seen != positions[i] && wrong++ < 4)
+          fail($sformatf("%s: twin puts bit %0d on 0x%0x, %s gives 0x%0x", step, first_bit + i, seen, what,
+                         positions[i]));
+      end
+    endtask
+
+    task automatic test_acq_at_field_end();
+      int preambles[2] = '{20, 16};  // k_last on lanes 2 and 6
+      zone_image_t image = tail_zone(ACQ_TAIL_KP);
+      int first_delivered;
+      int tap_compared;
+      tail_setup(image);
+      first_delivered = delivered.size();
+      tap_compared = tap_sectors_compared;
+
+      foreach (preambles[r]) begin
+        tail_layout_t layout;
+        two_t_words_t words;
+        int seq;
+        int twin_found = tcr_twin_event_count(EV_SYNC_FOUND);
+        int twin_timeouts = tcr_twin_event_count(EV_SYNC_TIMEOUT);
+        longint last_bit = tail_last_bit(preambles[r]);
+        longint gap;
+        longint jump_word;
+        longint jump;
+        longint first_bit;
+        longint positions[$];
+        step = $sformatf("loop on, preamble of %0d bits, k_last on lane %0d", preambles[r], last_bit % 8);
+        mark_start();
+
+        // LAYOUT
+        gap = 8 * (last_bit / 8 + 1 + ACQ_TAIL_RANDOM_WORDS) + ACQ_TAIL_AHEAD - last_bit + longint'(zone_delay[0]) - 1;
+        lay_tail(preambles[r], int'(gap), ACQ_TAIL_AHEAD, ACQ_TAIL_OFFSET, ACQ_TAIL_OPEN_WORDS, layout);
+        tail_probe_start();
+
+        // READ
+        begin_read_at_lead(laid[0], 0, lead_for(TAIL_LEAD_IN, 0), -1, real'(ACQ_TAIL_OFFSET) / 64.0);
+        splice_before(laid[1], ACQ_TAIL_SHIFT, data_end_cycle(current_read, laid[1]) + 400, ACQ_TAIL_AHEAD);
+        check_tail_detections(layout, ACQ_TAIL_OPEN_WORDS);
+        seq = seq_now();
+        expect_sector(laid[0], seq);
+        expect_sector(laid[1], seq + 1);
+
+        // SECTOR 0'S JUMP
+        words = open_loop_words(8 * (current_read.rise + START_DELAY), layout.start_word);
+        jump = zero_phase_jump(words, layout.detection[0], current_read.omega);
+        jump_word = word_last_tap(layout.detection[0]) + TAIL_JUMP_WORDS;
+        jump_positions(current_read.omega, jump_word, jump, word_last_tap(layout.start_word + TAIL_RUN_WORDS +
+                       ACQ_TAIL_RANDOM_WORDS - 2) + TAIL_JUMP_WORDS - 1, first_bit, positions);
+        $display("%s: k_last %0d, w_s %0d, J_0 %0d/64 bit from ADC word %0d", step, layout.last_bit,
+                 layout.start_word, jump >>> 18, jump_word);
+        if (jump == 0) fail($sformatf("%s: sector 0's jump is zero; the test misses its case", step));
+        check_jump_positions(first_bit, positions, "sector 0's jump without acquisition");
+
+        tail_read_end(twin_found, twin_timeouts);
+        reg_check(REG_LOOP_FREQ, 32'(current_read.omega), {"LOOP_FREQ, ", step});
+      end
+      tail_finish(first_delivered, $size(preambles), tap_compared);
     endtask
