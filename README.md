@@ -187,16 +187,16 @@ Read channel:
 | SNR at BER 1e-3 of the design against the floating-point model, 1,057,800 data bits a point, twin equal in every decision | within 0.2 dB | 24.14 dB against 24.21 dB | `make ber-rtl` |
 | SNR at BER 1e-3 of the bit-exact model chain against the floating-point model | within 0.2 dB | 24.11 dB against 24.21 dB | `make ber` |
 | Eight back-to-back sectors with 64-bit gaps, errors and erasures | full rate | 8 of 8 delivered, each first beat at L, no overrun | `make test` (`full_rate_b2b`) |
-| Setup slack at 2,590 ps, netlist with an ideal clock, before layout repair | at least 0 | -182.5 ps in `u_itr` (loop integrator, 54 levels, and the NCO's first position at -6.5 ps) and -12.9 ps in `u_rsdec` (the Chien search, 24 levels), missed; every other unit +44.4 ps (`u_eq`) or more | `make synth` |
-| Setup slack by the synthesis tool's layout estimate | at least 0 | +3 ps | `make synth` |
-| Cells, registers and area of the full design, macros as black boxes | none set | 278,228 cells, 37,725 registers, 43,937 µm² | `make synth` |
-| Setup slack after routing at 2,590 ps, WC / BC | at least 0 | +230.3 ps / +936.6 ps | `make pnr` |
-| Hold slack after routing, WC / BC | at least 0 | +44.1 ps / +16.9 ps | `make pnr` |
-| Setup and hold slack of the reset `rst_n` after routing, WC / BC | at least 0 | setup +301.7 / +936.6 ps, hold +247.6 / +121.5 ps | `make pnr` |
+| Setup slack at 2,590 ps, netlist with an ideal clock, before layout repair | at least 0 | -152.1 ps in `u_itr` (loop integrator, 53 levels), missed; every other unit +5.9 ps (`u_rsdec`, the Chien search) or more | `make synth` |
+| Setup slack by the synthesis tool's layout estimate | at least 0 | +23 ps | `make synth` |
+| Cells, registers and area of the full design, macros as black boxes | none set | 280,392 cells, 37,774 registers, 44,065 µm² | `make synth` |
+| Setup slack after routing at 2,590 ps, WC / BC | at least 0 | +292.1 ps / +947.7 ps | `make pnr` |
+| Hold slack after routing, WC / BC | at least 0 | +43.2 ps / +20.8 ps | `make pnr` |
+| Setup and hold slack of the reset `rst_n` after routing, WC / BC | at least 0 | setup +390.9 / +1,001.0 ps, hold +196.8 / +91.7 ps | `make pnr` |
 | Router DRC violations and unrouted nets | 0 | 0 and 0 | `make pnr` |
-| Area, core utilization and cells without fill, whole block | none set | 46,331 µm², 53%, 299,796 cells | `make pnr` |
-| Layout run time, whole block, 8 threads on a shared machine | none set | 8.7 min of layout steps after synthesis | `make pnr` |
-| Routed netlist against the RTL, SRAM macros compared at their pins | equivalent | equivalent (exit 0), 3.5 min | `make lec` |
+| Area, core utilization and cells without fill, whole block | none set | 46,494 µm², 53%, 303,308 cells | `make pnr` |
+| Layout run time, whole block, 8 threads on a shared machine | none set | 7.2 min of layout steps after synthesis | `make pnr` |
+| Routed netlist against the RTL, SRAM macros compared at their pins | equivalent | equivalent (exit 0), 5.3 min | `make lec` |
 | `single_sector` on the synthesized netlist, started from X | passes | passes | `make gate-level` |
 | Control outputs known once reset ends, netlist started from X | all known | all known | `make gate-level` |
 
@@ -253,17 +253,12 @@ All blocks:
 
 ## Known issues
 
-- Netlist timing before layout misses 2,590 ps in `u_itr` by 182.5 ps, on
+- Netlist timing before layout misses 2,590 ps in `u_itr` by 152.1 ps, on
   the timing loop's integrator and its clamp, which must update in one clock.
   The routed block meets the clock at both corners, but synthesis builds the integrator's
   36-bit clamp sums as ripple carries and merged the split versions back. The
   same path measured -139.3 ps to -251.4 ps in runs whose only changes lay in
   other units. No synthesis margin is set.
-- Netlist timing before layout misses 2,590 ps in `u_rsdec` by 12.9 ps, on
-  a Chien search path of 24 levels, and the routed block meets the clock.
-  The unit did not change since runs that gave it -43.2 ps and +156.7 ps.
-  `u_eq`, also unchanged, measured -4.1 ps in the run before this one and
-  +44.4 ps in this one.
 - A noise burst of more than about 30 EDC blocks can still slip the timing
   loop by a bit or two before it ends, because the held words still move the
   phase at a quarter of the gain. In runs of the bit-exact twin outside the
@@ -328,14 +323,29 @@ All blocks:
   gap and the default `SYNC_QUAL.len` of 48, a preamble under about 375
   bits cannot qualify in ready words and always times out (design review
   BQ6).
-- A sector whose 2T detection comes only at w_s − 1, in its last data
-  words, hands that detection to the next back-to-back sector. The
-  equalizer's detection flag is set one cycle after the new sector start
-  clears it, so the new sector's gain, DC and LMS loops run before its own
-  detection, against 2T detection and Adaptive loops in the interface
-  specification. The timing unit's acquisition can likewise take the old
-  sector's jump. This was found by reading the RTL, is not tested, and
-  needs a sector that no preamble detects before its last words.
+- A sector detected only at w_s − 1, because its field's last words are
+  2T-like, makes its zero-phase jump after the next sector has started, as
+  the interface specification gives. If the next sector is detected within
+  about 11 words of w_s, its own jump was measured on bits that the first
+  jump moves afterwards, so the phase is corrected twice. In the four reads
+  of this kind in the twin's self-test (2T through a 64-bit gap, `make
+  model-test`), the second sector was not framed in three and was framed a
+  bit off in the fourth. The specification does not say whether a jump
+  still to come is dropped at the next sector's detection.
+- A zero-phase jump that still kicks when the next sector is detected (a
+  jump cut at the step clamp near ω = 8/7, or the timing freeze set over its
+  kick) makes the design ignore the new sector's jump, so that sector runs
+  neither jump nor acquisition. The specification does not say how two jumps
+  combine, and the twin stops with an internal error there. This was found
+  by reading the RTL and is not tested.
+- When the gate falls about 20 cycles after a back-to-back sector's k_last
+  and the next read rises at f + 9 with an invalid zone, the sync unit takes
+  that read's zone error as the back-to-back sector's, because it arrives
+  within the 32 cycles in which the unit looks for one after a field end.
+  The sector then gives no `evt_sync_timeout` where the specification gives
+  one, and `STATUS` reads the wait state for about 16 cycles. The twin puts
+  the error on the new read. This was found by reading the RTL and is not
+  tested.
 - `make ber` runs the twin's detector with fixed timing and equalizer taps,
   while `make ber-rtl` runs the design with its loops closed, so the two
   design figures measure different chains.
@@ -344,10 +354,11 @@ All blocks:
   so the sector times out. Zones run near ω = 1.005.
 - Netlist slack of one unit moves by up to about 250 ps between synthesis
   runs with no change to that unit, so a single run's margin is no
-  guarantee.
+  guarantee. `u_rsdec`, unchanged, gave -12.9 ps in the run before this one
+  and +5.9 ps in this one, and earlier runs -43.2 ps and +156.7 ps.
 - The gate-level run uses cell models without their timing. The fake SRAM
   macros have one Liberty view, which both corners use, so their arcs at BC
-  are no fast-corner figures. Hold at BC has +16.9 ps of margin in the read
+  are no fast-corner figures. Hold at BC has +20.8 ps of margin in the read
   channel, +18.5 ps in the retry decoder and +19.7 ps in the servo
   demodulator.
 - The equivalence check pairs registers freely, not one to one, and checks
