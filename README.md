@@ -246,9 +246,9 @@ All blocks:
 |---|---|---|---|
 | One-line RTL mutants, deliberate test bugs | 30 a block, at most two waived in all | channel: 28 killed, M18 proved equivalent, M19 waived; retry decoder: 29 killed, M49 proved equivalent; servo demodulator: 29 killed, M81 waived | `make mutants`, `make formal` |
 | Line coverage of the RTL, exclusions applied | at least 90% a block | channel 99.2% (761 of 767), retry decoder 100% (170 of 170), servo demodulator 99.6% (224 of 225) | `make coverage` |
-| Branch coverage of the RTL, exclusions applied | at least 90% a block | channel 97.9% (822 of 840), retry decoder 100% (314 of 314), servo demodulator 99.4% (356 of 358) | `make coverage` |
+| Branch coverage of the RTL, exclusions applied | at least 90% a block | channel 97.9% (826 of 844), retry decoder 100% (314 of 314), servo demodulator 99.4% (356 of 358) | `make coverage` |
 | Cover points of the test plan | every point hit | channel 50 of 50, retry decoder 18 of 18, servo demodulator 31 of 32 and one listed as unreachable (known issues) | `make coverage` |
-| Run time of `.ci/run` from a clean clone, 8 cores, three blocks | at most 30 min | 27 min 29 s (coverage 710 s) | `.ci/run` |
+| Run time of `.ci/run` from a clean clone, 8 cores, three blocks | at most 30 min | 23 min 41 s (coverage 628 s) | `.ci/run` |
 | Formal proofs | every proof passes | 16 of 16 and the two mutant equivalences: channel 7 (six unbounded, one bounded at depth 24), retry decoder 5 (four unbounded, the rank lists bounded at depth 10), servo demodulator 4 (all unbounded: gate edges and restart low clocks, one result at RESULT_LATENCY, mode rules and lost, the last result's holding set) | `make formal` |
 
 ## Known issues
